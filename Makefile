@@ -1,0 +1,32 @@
+# Lawndale-BF build targets.
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+FILELIST := rtl/lbf.f
+VLT      := rtl/lint/verilator.vlt
+SIZES    := 128 16
+
+.PHONY: all lint elab test clean
+
+all: lint elab test
+
+lint:
+	@set -e; for n in $(SIZES); do \
+	  echo "verilator -Wall, NUM_CHANNELS=$$n"; \
+	  verilator --lint-only -Wall $(VLT) -f $(FILELIST) --top-module lbf_top -GNUM_CHANNELS=$$n; \
+	  echo "slang, NUM_CHANNELS=$$n"; \
+	  slang -q -f $(FILELIST) --top lbf_top -G NUM_CHANNELS=$$n; \
+	done
+
+elab:
+	@mkdir -p build/elab
+	@set -e; for n in $(SIZES); do \
+	  echo "yosys elaboration, NUM_CHANNELS=$$n"; \
+	  yosys -q -l build/elab/yosys_$$n.log -p "read_slang -f $(FILELIST) --top lbf_top -G NUM_CHANNELS=$$n; tcl syn/elab_checks.tcl"; \
+	done
+
+test:
+	python3 dv/run.py
+
+clean:
+	rm -rf build

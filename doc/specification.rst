@@ -1,0 +1,193 @@
+Lawndale-BF specification
+=========================
+
+Lawndale-BF is a 128-channel, four-beam dynamic-focus receive beamformer with pulse
+compression and quadrature output. It is one synchronous block, ``lbf_top``, on one
+64 MHz clock. The ADC sample rate is 32 MSa/s, so a sample period is two clock cycles.
+``NUM_CHANNELS`` is the one size parameter. It is 128 in the product and 16 in the layout
+build, and it must be a multiple of 8. There are always four beams.
+
+Ports and registers are specified in :doc:`interface`. This note specifies the behaviour
+behind them, exactly wherever an expected value depends on it. The unit sections that
+follow the common rules are kept in ``doc/spec/``.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Data path
+---------
+
+.. code-block:: text
+
+    adc lanes -> ingest -> channel buffer -> interpolate and sum -> OLS framer (in)
+                              ^ window base     ^ taps  ^ weights         |
+                          delay generator ------+   aperture          forward FFT
+                                                                          |
+                                                                  spectral filter
+                                                                          |
+    AXI4-Stream <- packer <- gain, NCO, decimation <- OLS framer (out) <- inverse FFT
+                                                                    (pair reorder first)
+    APB4 <-> registers, configuration banks, line sequencer
+
+Each sample period the front end takes one sample per lane and produces one 24-bit sum per
+beam. The beams are paired into two complex streams, A = beam 0 + j beam 1 and
+B = beam 2 + j beam 3. Overlap-save runs with a 256-point transform and 128 new samples
+per block, so each stream needs one transform per 128 sample periods and the forward and
+inverse FFT are both busy every cycle while lines run back to back.
+
+Time base
+---------
+
+The ADC strobe ``adc_valid_i`` comes every second cycle. The ingest unit locks a
+free-running phase to the first strobe after reset. Phase 0 is the strobe cycle and is the
+first cycle of a sample period (``tb.tick``). ``tb.period`` counts sample periods from
+reset, modulo 2^32.
+
+* A strobe in phase 1 (two strobes in adjacent cycles) is a strobe error. That strobe's
+  data is ignored.
+* A missing strobe in phase 0 is a strobe error. Every lane repeats its previous sample.
+* A strobe error sets the sticky status bit ``STROBE_ERR`` and raises its interrupt. The
+  time base never relocks, so a strobe error never moves the schedule.
+
+The sample strobed in period t has buffer position t. A ``tx_fire_i`` pulse in either
+cycle of period F fires the line at period F, and the sample strobed in period F is the
+line's acoustic time zero.
+
+Interface timing inside the block
+---------------------------------
+
+Period-rate streams (ingest, delay generator, aperture, channel buffer, sums, framer
+output, I/Q) change only in the first cycle of a period. Their ``valid`` is high for
+exactly one cycle, the ``tb.tick`` cycle, and their data holds for both cycles of the
+period. Block streams (framer to FFT to filter to inverse FFT) carry one pair per cycle,
+128 consecutive cycles per block, with ``sop`` and ``eop`` on the first and last cycle.
+
+Every stream carries the descriptor slot of its line, so every unit looks up what it needs
+in the slot table. Units work on lines in fire order.
+
+Lines and the schedule
+----------------------
+
+A line is described by its scan-table entry (see :doc:`interface`). With N samples
+(a multiple of 128, 128 to 8,192), compression delay D (0 to 128 P - 1), P partitions of
+128 taps and first-output latency L, the line needs
+
+    B = floor((N + D - 1) / 128) + 1
+
+blocks. For N = 8,192 and D = 511 that is 68 blocks, exactly 8,704 sample periods.
+
+The one schedule is fixed by the fire period F:
+
+* The delay generator and the aperture unit present output sample n in period
+  F + L - FE_LEAD + n, with FE_LEAD = 8.
+* The channel buffer presents the window of sample n one period later.
+* The beam sum of sample n enters the framer in period F + L + n.
+* Block j (j = 0 to B - 1) of stream A enters the forward FFT in the first cycle of
+  period S_j = F + L_MAX + 128 (j + 1) + SLOT_LEAD, with SLOT_LEAD = 2, and the block of
+  stream B follows 64 periods later. The block grid therefore does not depend on L.
+* L lies in [L_MIN, L_MAX] = [464, 719], so a line's sums reach the framer up to 255
+  periods ahead of its slots.
+
+Blocks past the line's last input half are tail-flush blocks of zero input. They use the
+slots after the last data block, inside the gap before the next line, so the back end
+never adds a bubble at a line boundary.
+
+Admission
+---------
+
+``lbf_lineseq`` reads the scan entry of every fire from the bank that is active in the
+fire cycle, and accepts the line only when all of these hold:
+
+#. the block is running (not frozen, not freezing, not in self-test) and a valid bank
+   exists;
+#. the line index is below the bank's ``NUM_LINES``;
+#. the entry is legal: N a multiple of 128 in [128, 8192], decimation not 0,
+   D < 128 P, L in [L_MIN, L_MAX];
+#. the front end is free: F + L >= F_prev + L_prev + N_prev + G, with G = 256;
+#. the back-end slots are free: F - F_prev >= 128 B_prev;
+#. the pulse repetition interval is at least PRI_MIN: F - F_prev >= 1,280;
+#. a descriptor slot is free.
+
+F_prev and the other previous values belong to the last accepted line. A fire refused for
+reason 1 is only counted (``FIRE_REFUSED``). A fire refused for any other reason drops the
+line whole: it is counted (``FIRE_DROPPED``), its index is kept in ``LAST_DROP``, the
+``LINE_DROP`` interrupt is raised and the next packet's header carries the number of lines
+dropped before it. No packet is sent for a dropped line.
+
+PRI_MIN keeps a full-bank commit within two line boundaries. After a swap, the shadow is
+busy until the previous line leaves the packer, at most about 1,300 periods later, and the
+CRC check takes under 700 periods. Two intervals of 1,280 periods cover both.
+
+Descriptors
+-----------
+
+An accepted fire takes one of four descriptor slots (``lbf_desc_t``): line index,
+generation, bank, the decoded scan entry, B and F. The dead-element mask is latched into
+the slot at admission. A slot is freed when the packer has finished the line (trailer
+written or the line removed by an overrun), never earlier. The per-line status
+(``lbf_line_status_t``) lives in the slot and is written by the front end at the line's
+last sample.
+
+Configuration banks
+-------------------
+
+Every banked table has two physical copies. One is active and one is the shadow, which
+the host writes over APB. A commit request starts a CRC-32 over the whole shadow bank
+(order in :doc:`interface`). A match arms the commit. An armed commit swaps the banks at
+the next fire cycle, or at once when no line is in flight and no fire is being admitted.
+The generation increases by one at every swap, and the fire in the swap cycle is admitted
+against the new bank. A mismatch keeps the old bank and raises ``CRC_FAIL``. A shadow
+write from the request until the swap aborts the commit and raises ``COMMIT_ABORT``. A
+write that completes in the swap cycle counts as before the swap.
+
+After a swap the old bank stays in use by the lines still in flight. Until the last of
+them has left the packer the shadow is busy: a shadow write is refused with PSLVERR, a
+commit request waits, and ``SHADOW_BUSY`` is set in the status register. After a swap the
+shadow holds the previous configuration. Both banks are invalid after reset, and fires are
+refused until the first good commit.
+
+Packets
+-------
+
+Each line that is not dropped leaves as one AXI4-Stream packet: two header beats, the
+payload, and one trailer beat with ``TLAST``. ``TUSER`` is high on the first header beat
+only. The formats are in :doc:`interface`. The payload carries M = N / decimation output
+samples, two beats per sample (beams 0 and 1, then beams 2 and 3).
+
+Output overrun
+--------------
+
+The output FIFO holds 256 beats. When a payload or trailer beat of a line finds it full,
+the rest of the line is discarded.
+
+* If no beat of the line's header has been offered on the bus, the line's beats are
+  removed from the FIFO by moving the write pointer back to the line's first beat. The
+  line leaves no trace and is counted in the next header's dropped count.
+* Otherwise the header stays whole, the write pointer moves back to the end of the header
+  and a trailer with status ``dropped`` is written.
+
+A beat already offered on the bus stays until it is taken. Either way the following line
+starts with a fresh header and is intact. ``OVERRUN`` is raised and ``LINES_DROPPED``
+counts the line.
+
+Freeze and reset
+----------------
+
+A freeze request stops admission at once. Lines in flight complete and leave, the output
+FIFO empties, and then ``FROZEN`` is set and its interrupt raised. Fires while freezing or
+frozen are counted in ``FIRE_REFUSED`` only. Clearing the request resumes admission.
+
+``rst_ni`` resets the whole block, which has one clock domain. During reset and in the
+first two cycles after its release (the reset synchronizer) ``pready_o`` is low,
+``m_axis_tvalid_o`` is low, fires are ignored and strobes are ignored. The banks, the
+generation and every counter return to their reset values.
+
+Unit sections
+-------------
+
+.. toctree::
+   :maxdepth: 1
+   :glob:
+
+   spec/*

@@ -1,0 +1,139 @@
+#!/usr/bin/env python3
+"""Builds and runs the self-checking tests listed in dv/tests.txt."""
+
+import argparse
+import fnmatch
+import hashlib
+import os
+import shlex
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+BUILD = ROOT / "build" / "tests"
+PASS_MARK = "TEST PASSED"
+
+
+def parse_list(path):
+    tests = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = [f.strip() for f in line.split("|")]
+        if len(fields) != 7:
+            sys.exit(f"{path}:{number}: expected 7 fields, got {len(fields)}")
+        name, filelist, top, options, prep, plusargs, check = fields
+        tests.append(dict(name=name, filelist=filelist, top=top, options=options,
+                          prep=prep, plusargs=plusargs, check=check))
+    return tests
+
+
+def known_failures():
+    path = ROOT / "dv" / "known_failures.txt"
+    names = set()
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                names.add(line.split()[0])
+    return names
+
+
+def run(cmd, cwd, log, timeout):
+    with open(log, "a") as out:
+        out.write(f"$ {cmd}\n")
+        out.flush()
+        proc = subprocess.run(cmd, shell=True, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                              timeout=timeout, env=dict(os.environ, LBF_ROOT=str(ROOT)))
+    return proc.returncode
+
+
+def build(test, log):
+    key = hashlib.sha1(f"{test['filelist']}|{test['top']}|{test['options']}".encode()).hexdigest()[:10]
+    obj = BUILD / "obj" / f"{test['top']}_{key}"
+    lock = obj.with_suffix(".lock")
+    obj.parent.mkdir(parents=True, exist_ok=True)
+    while True:
+        try:
+            fd = os.open(lock, os.O_CREAT | os.O_EXCL)
+            os.close(fd)
+            break
+        except FileExistsError:
+            time.sleep(1)
+    try:
+        cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
+               f"--x-assign unique --x-initial unique -O2 -j 4 "
+               f"-f {test['filelist']} {ROOT}/rtl/lint/verilator.vlt --top-module {test['top']} "
+               f"{test['options']} -Mdir {obj} -o sim")
+        if run(cmd, ROOT, log, 1800) != 0:
+            return None
+    finally:
+        lock.unlink()
+    return obj / "sim"
+
+
+def run_test(test, seed):
+    work = BUILD / test["name"]
+    work.mkdir(parents=True, exist_ok=True)
+    log = work / "log.txt"
+    log.write_text("")
+    start = time.time()
+    try:
+        if test["prep"] and run(test["prep"], ROOT, log, 1800) != 0:
+            return test["name"], "prep failed", time.time() - start
+        sim = build(test, log)
+        if sim is None:
+            return test["name"], "build failed", time.time() - start
+        plus = test["plusargs"].replace("{work}", str(work))
+        cmd = f"{sim} +verilator+rand+reset+2 +verilator+seed+{seed} {plus}"
+        if run(cmd, work, log, 3600) != 0:
+            return test["name"], "simulation failed", time.time() - start
+        if PASS_MARK not in log.read_text():
+            return test["name"], f"no '{PASS_MARK}' line", time.time() - start
+        if test["check"]:
+            check = test["check"].replace("{work}", str(work))
+            if run(check, ROOT, log, 1800) != 0:
+                return test["name"], "check failed", time.time() - start
+    except subprocess.TimeoutExpired:
+        return test["name"], "time-out", time.time() - start
+    return test["name"], "ok", time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("patterns", nargs="*", default=["*"])
+    parser.add_argument("--list", default=str(ROOT / "dv" / "tests.txt"))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    tests = [t for t in parse_list(Path(args.list))
+             if any(fnmatch.fnmatch(t["name"], p) for p in args.patterns)]
+    if not tests:
+        sys.exit("no test matches")
+    known = known_failures()
+    with ThreadPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(lambda t: run_test(t, args.seed), tests))
+
+    passed = failed = expected = 0
+    for name, verdict, seconds in results:
+        if verdict == "ok":
+            passed += 1
+            state = "PASS"
+        elif name in known:
+            expected += 1
+            state = "KNOWN"
+        else:
+            failed += 1
+            state = "FAIL"
+        print(f"{state:5} {name:40} {seconds:7.1f} s  {verdict}  build/tests/{name}/log.txt")
+    if expected:
+        print(f"{expected} listed known failures (dv/known_failures.txt)")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,32 @@
+// Overlap-save framer: beam pairing, block slots, kept halves, discard and unpacking.
+module lbf_ols_framer
+  import lbf_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input lbf_timebase_t tb_i,
+    input logic [NUM_SLOTS-1:0] slot_valid_i,
+    input lbf_desc_t desc_i[NUM_SLOTS],
+    input logic bf_valid_i,
+    input lbf_tag_t bf_tag_i,
+    input logic [NUM_BEAMS-1:0][SUM_W-1:0] bf_sum_i,
+    output logic fft_valid_o,
+    output lbf_blk_tag_t fft_tag_o,
+    output lbf_cplx_pair_t fft_data_o,
+    input logic ifft_valid_i,
+    input lbf_blk_tag_t ifft_tag_i,
+    input lbf_cplx_pair_t ifft_data_i,
+    output logic rf_valid_o,
+    output lbf_tag_t rf_tag_o,
+    output logic [NUM_BEAMS-1:0][RF_W-1:0] rf_beam_o
+);
+
+  // PLACEHOLDER
+  assign fft_valid_o = '0;
+  assign fft_tag_o = '0;
+  assign fft_data_o = '0;
+  assign rf_valid_o = '0;
+  assign rf_tag_o = '0;
+  assign rf_beam_o = '0;
+
+endmodule

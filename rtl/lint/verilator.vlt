@@ -1,0 +1,3 @@
+`verilator_config
+// The synchronizer output is the asynchronous reset of the whole block, by design.
+lint_off -rule SYNCASYNCNET -file "*/lbf_reset_sync.sv"
