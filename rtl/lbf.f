@@ -1,3 +1,4 @@
++incdir+rtl
 rtl/lbf_pkg.sv
 rtl/lbf_reset_sync.sv
 rtl/lbf_sram_1p.sv
