@@ -183,6 +183,36 @@ first two cycles after its release (the reset synchronizer) ``pready_o`` is low,
 ``m_axis_tvalid_o`` is low, fires are ignored and strobes are ignored. The banks, the
 generation and every counter return to their reset values.
 
+Cascade
+-------
+
+The partner's sums for a line start with ``cas_first_i`` and its tag (line index and the
+low four generation bits). Our sums are always delayed by the cascade latency K, so a late
+partner never moves a line's timing, and the partner's sums wait in a FIFO of K entries.
+K is an unbanked register that can change only while no line is in flight, because the
+back-end block grid is anchored at F + L_MAX + K and a change of K between two lines would
+shift one line's slots onto the next. A partner sample with an older tag is dropped. If
+the matching partner sample is missing when ours leaves the delay, or its generation
+differs, the line goes on with a zero partner contribution, its trailer is flagged and an
+interrupt raised.
+
+The partner path is not built in this release. K reads as zero, the partner inputs are
+ignored, and ``cas_*_o`` carry our own sums with our tag.
+
+Self-test
+---------
+
+After reset with ``post_en_i`` high, and on a register request, the self-test waits until
+no line is in flight and runs one short line on a built-in bank of constants. The test
+line uses zero lane offsets, an empty dead mask, generation 0 and a dropped count of 0 in
+its header, whatever the live settings are, so the signature depends on nothing but the
+chip. It never changes the banks, the generation or the real dropped-line count. Its
+packet beats are folded into a CRC-32 signature and not sent. Fires are refused and counted
+while it runs.
+
+The self-test unit is not built in this release. The request bit is reserved and
+``post_en_i`` is ignored.
+
 Unit sections
 -------------
 
