@@ -1,0 +1,14 @@
++incdir+rtl
+rtl/lbf_pkg.sv
+rtl/lbf_sram_1p.sv
+rtl/lbf_sram_2p.sv
+rtl/lbf_fft_twiddle_pkg.sv
+rtl/lbf_fft_delay.sv
+rtl/lbf_fft_shuffle.sv
+rtl/lbf_fft_rotator.sv
+rtl/lbf_fft_stage.sv
+rtl/lbf_fft.sv
+rtl/lbf_pair_reorder.sv
+rtl/lbf_specfilt_fir.sv
+rtl/lbf_specfilt.sv
+dv/unit/specfilt/tb_lbf_pulse_chain.sv
