@@ -1,0 +1,160 @@
+Channel buffer
+==============
+
+``lbf_chbuf`` stores the recent samples of every channel and presents each channel as an
+8-sample window per sample period. A direct read of eight banks per channel per period
+would need far more SRAM accesses than the macros give, so we keep every channel's window
+in registers and fill it by whole rows.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Description
+   * - ``tb_i``
+     - in
+     - time base from the ingest
+   * - ``sample_valid_i``, ``sample_period_i``, ``sample_i[c]``
+     - in
+     - ingest stream, the sample of position ``sample_period_i`` for every channel
+   * - ``dg_fill_i``
+     - in
+     - window fill ahead of a line, high in tick cycles
+   * - ``dg_valid_i``, ``dg_tag_i``, ``dg_base_i[c]``
+     - in
+     - delay generator stream, window base of every channel as a buffer position
+   * - ``cb_valid_o``, ``cb_tag_o``
+     - out
+     - window stream, one period after the base
+   * - ``cb_window_o[c][k]``
+     - out
+     - the eight samples of channel c's window, signed 12 bits
+   * - ``cb_miss_o[c]``
+     - out
+     - channel c's window was not read and is zero
+
+Storage
+-------
+
+A row is 96 bits and holds eight samples, one per bank. The bank of a sample is its
+buffer position mod 8, and bank j occupies row bits 12 j + 11 : 12 j. Eight channels share
+one SRAM group: channel c is in group c / 8 at index i = c mod 8. A group is 1,024 rows
+built from one 1024x64 and one 1024x32 ``lbf_sram_1p`` (row bits 63:0 and 95:64), so there
+are ``NUM_CHANNELS`` / 8 groups and 32 macros at 128 channels.
+
+Every channel has its own row phase. Row R of channel index i holds the positions
+8 R + i to 8 R + i + 7 and sits at address 128 i + (R mod 128). A channel therefore owns
+128 rows, which is 1,024 positions.
+
+Schedule
+--------
+
+The schedule repeats every 8 periods (16 cycles) and is the same in every group. In
+period T the channel with index j = T mod 8 owns both accesses of the group:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle of period T
+     - Access
+   * - phase 0 (tick)
+     - write of channel j's completed row, positions T - 8 to T - 1
+   * - phase 1
+     - read of channel j's next row, if the fetch rule below asks for it
+
+The write slot works because position T - 1 arrives from the ingest in period T and is the
+last position of a row exactly for the channel with i = T mod 8. Each channel collects the
+other seven positions of its row in a staging register of seven samples, and the row is
+written from the staging register and the arriving sample in the same cycle.
+
+Window
+------
+
+Each channel keeps three consecutive rows W0, W1, W2 (W2 the newest), the first position
+``next`` of the row it will fetch next and the number of valid rows (0 to 3). The valid
+rows cover the positions ``next`` - 8 x rows to ``next`` - 1. In the channel's slot
+period T (T mod 8 = i), with base b on ``dg_base_i`` and either ``dg_valid_i`` or
+``dg_fill_i`` high in the tick cycle:
+
+#. In the channel's first slot after ``dg_fill_i`` rises (high in a tick cycle after a
+   tick cycle with it low), the window restarts: ``next`` becomes the first position of
+   the channel's row that contains b, and no row is valid.
+#. The row at ``next`` is read when it has been written (``next`` <= T - 8) and either
+   fewer than three rows are valid or b >= ``next`` - 16.
+#. A read row enters as W2 at the end of the tick cycle of period T + 1. The oldest row is
+   dropped, ``next`` advances by 8 and the count of valid rows grows up to 3.
+
+In periods with neither ``dg_valid_i`` nor ``dg_fill_i`` the window is left alone.
+
+Window output
+-------------
+
+A base b of channel c carried by ``dg_valid_i`` in period T gives the window of period
+T + 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Period T + 1
+   * - ``cb_valid_o``
+     - high in the tick cycle only
+   * - ``cb_tag_o``
+     - ``dg_tag_i`` of period T
+   * - ``cb_window_o[c][k]``
+     - the sample at position b + k, k = 0 to 7, or 0 on a miss
+   * - ``cb_miss_o[c]``
+     - the window was not read
+
+All four hold for both cycles of period T + 1. The window is built from the rows and the
+base in the phase-1 cycle of period T.
+
+Readable positions
+------------------
+
+Positions are the ingest's sample periods, counted from period 0 of the time base. Let
+d = (T - b) mod 2^32 and H the number of periods since period 0 in period T, saturated at
+1,024. The window is read, and ``cb_miss_o[c]`` is low, exactly when
+
+    16 <= d <= H
+
+that is when all eight positions b to b + 7 lie in [T - 1024, T - 9] and none lies before
+period 0. The buffer thus keeps 1,016 readable positions per channel at any time. A window
+outside this range has ``cb_miss_o[c]`` high and all samples zero.
+
+The rule holds as long as the delay generator keeps this contract:
+
+* Before a line, ``dg_fill_i`` is high in the tick cycle of at least the last 24 periods
+  before the first sample, and ``dg_base_i`` carries the first sample's base in every one
+  of them. ``WINDOW_FILL`` gives 32 periods.
+* Within a line the samples come in consecutive periods and every channel's base advances
+  by 0 or 1 from one sample to the next.
+
+A window that the valid rows do not cover is also reported as a miss with zero samples.
+With the contract kept this never happens inside the readable range, and an assertion
+checks it.
+
+Why the bounds hold
+~~~~~~~~~~~~~~~~~~~
+
+* New end. A row is written in the slot of its own channel, so it is read in the same
+  period when the window needs it and is in the registers one period later. A position q
+  is at most 7 positions before the end of its row, so it can be in the window for a base
+  given in period q + 9 or later.
+* Old end. A row whose first position is f is overwritten in period f + 1,032. A window
+  used in period T comes from rows fetched in earlier slots, and with d <= 1,024 every
+  such row has f >= T - 1,031, so it was still intact when it was fetched.
+* Rate. A base advances at most 8 positions between two slots of its channel, and one
+  fetched row per slot moves the window by 8, so the window never falls behind.
+
+Reset
+-----
+
+Reset empties every window (no valid row) and clears the output stream and the period
+count H. The SRAM contents are not reset. Rows written before period 0 hold positions
+below 0 and are never read, because such windows fail the rule.

@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/lbf_pkg.sv
+rtl/lbf_ingest.sv
+dv/unit/ingest/tb_ingest.sv
