@@ -21,12 +21,33 @@ module lbf_ols_framer
     output logic [NUM_BEAMS-1:0][RF_W-1:0] rf_beam_o
 );
 
-  // PLACEHOLDER
-  assign fft_valid_o = '0;
-  assign fft_tag_o = '0;
-  assign fft_data_o = '0;
-  assign rf_valid_o = '0;
-  assign rf_tag_o = '0;
-  assign rf_beam_o = '0;
+  // INPUT SIDE
+  lbf_ols_input u_input (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tb_i        (tb_i),
+      .slot_valid_i(slot_valid_i),
+      .desc_i      (desc_i),
+      .bf_valid_i  (bf_valid_i),
+      .bf_tag_i    (bf_tag_i),
+      .bf_sum_i    (bf_sum_i),
+      .fft_valid_o (fft_valid_o),
+      .fft_tag_o   (fft_tag_o),
+      .fft_data_o  (fft_data_o)
+  );
+
+  // OUTPUT SIDE
+  lbf_ols_output u_output (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .tb_i        (tb_i),
+      .desc_i      (desc_i),
+      .ifft_valid_i(ifft_valid_i),
+      .ifft_tag_i  (ifft_tag_i),
+      .ifft_data_i (ifft_data_i),
+      .rf_valid_o  (rf_valid_o),
+      .rf_tag_o    (rf_tag_o),
+      .rf_beam_o   (rf_beam_o)
+  );
 
 endmodule
