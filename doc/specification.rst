@@ -158,8 +158,8 @@ samples, two beats per sample (beams 0 and 1, then beams 2 and 3).
 Output overrun
 --------------
 
-The output FIFO holds 256 beats. When a payload or trailer beat of a line finds it full,
-the rest of the line is discarded.
+The output FIFO holds 256 beats. When a header, payload or trailer beat of a line finds
+it full, the rest of the line is discarded.
 
 * If no beat of the line's header has been offered on the bus, the line's beats are
   removed from the FIFO by moving the write pointer back to the line's first beat. The
@@ -168,7 +168,9 @@ the rest of the line is discarded.
   and a trailer with status ``dropped`` is written.
 
 A beat already offered on the bus stays until it is taken. Either way the following line
-starts with a fresh header and is intact. ``OVERRUN`` is raised and ``LINES_DROPPED``
+starts with a fresh header, and it is intact once the sink has taken the packets ahead of
+it. A sink that keeps stalling can cost that line too, because the FIFO may still hold
+earlier packets when it starts. ``OVERRUN`` is raised and ``LINES_DROPPED``
 counts the line.
 
 Freeze and reset
