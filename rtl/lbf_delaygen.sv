@@ -1,6 +1,7 @@
 // Delay generator: line initializer and per channel-beam delay tracking.
 module lbf_delaygen
   import lbf_pkg::*;
+  import lbf_delaygen_pkg::*;
 #(
     parameter int unsigned NUM_CHANNELS = 128
 ) (
@@ -21,12 +22,302 @@ module lbf_delaygen
     output logic dg_trk_fault_o
 );
 
-  // PLACEHOLDER
-  assign dg_fill_o = '0;
-  assign dg_valid_o = '0;
-  assign dg_tag_o = '0;
-  assign dg_base_o = '{default: '0};
-  assign dg_tap_o = '{default: '0};
-  assign dg_trk_fault_o = '0;
+  `include "lbf_assert.svh"
+
+  localparam int unsigned NUM_PATHS = 2 * NUM_CHANNELS;
+  localparam int unsigned PATH_W = $clog2(NUM_PATHS);
+
+  // WAITING LINE
+  logic pending_q;
+  logic [SLOT_W-1:0] pending_slot_q;
+  lbf_bank_e pending_bank;
+  logic [PERIOD_W-1:0] pending_fire;
+  logic [LATENCY_W-1:0] pending_latency;
+  logic signed [T0_W-1:0] pending_t0;
+  logic [NSAMP_W-1:0] pending_samples;
+  logic [PERIOD_W-1:0] start_period;
+  logic [PERIOD_W-1:0] until_start;
+  logic start;
+
+  assign pending_bank = desc_i[pending_slot_q].bank;
+  assign pending_fire = desc_i[pending_slot_q].fire_period;
+  assign pending_latency = desc_i[pending_slot_q].entry.latency;
+  assign pending_t0 = desc_i[pending_slot_q].entry.t0;
+  assign pending_samples = desc_i[pending_slot_q].entry.num_samples;
+  assign start_period = pending_fire + PERIOD_W'(pending_latency) - PERIOD_W'(FE_LEAD + INIT_LEAD);
+  assign until_start = start_period - tb_i.period - PERIOD_W'(2);
+
+  // Start in the second cycle of the period before, so the line counter holds -INIT_LEAD
+  // for the whole start period.
+  logic active_q;
+  assign start = pending_q && !active_q && !tb_i.tick && until_start[PERIOD_W-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+      pending_slot_q <= '0;
+    end else if (admit_valid_i) begin
+      pending_q <= 1'b1;
+      pending_slot_q <= admit_slot_i;
+    end else if (start) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  // ACTIVE LINE
+  logic [SLOT_W-1:0] slot_q;
+  logic [PERIOD_W-1:0] base_term_q[3];  // F - 3 with its upper half as is, -1 and +1
+  logic [NSAMP_W-1:0] samples_q;
+  logic [DEPTH_W-1:0] depth_q;
+  logic signed [DELAY_W-1:0] offset0_q;  // T + 8 R0
+  logic signed [REL_W-1:0] rel_q;  // period relative to sample 0
+  lbf_bank_e line_bank;
+  lbf_beam_geom_t [NUM_BEAMS-1:0] line_beam;
+  logic [DEPTH_W-1:0] start_depth;
+  logic signed [REL_W-1:0] rel_next;
+  logic fill_next;
+  logic valid_next;
+  logic [INDEX_W-1:0] index_next;
+  logic step;
+  logic init_start_q;
+  logic finish;
+
+  assign line_bank = desc_i[slot_q].bank;
+  assign line_beam = desc_i[slot_q].entry.beam;
+  assign start_depth = (pending_bank == BANK_SELFTEST) ? SELFTEST_DEPTH :
+      bank_regs_i[pending_bank[0]].start_depth;
+
+  assign rel_next = rel_q + 1'b1;
+  assign fill_next = active_q && rel_next >= -REL_W'(WINDOW_FILL) && rel_next < 0;
+  assign valid_next = active_q && rel_next >= 0 && rel_next < signed'(REL_W'(samples_q));
+  assign index_next = valid_next ? INDEX_W'(rel_next) : '0;
+  assign finish = !tb_i.tick && valid_next && rel_next == signed'(REL_W'(samples_q - 1'b1));
+  assign step = active_q && rel_q >= -1 && rel_q <= signed'(REL_W'(samples_q)) - 3;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      slot_q <= '0;
+      rel_q <= '0;
+      init_start_q <= 1'b0;
+    end else begin
+      init_start_q <= start;
+      if (start) begin
+        active_q <= 1'b1;
+        slot_q <= pending_slot_q;
+        rel_q <= -REL_W'(INIT_LEAD);
+      end else if (finish) begin
+        active_q <= 1'b0;
+      end else if (active_q && !tb_i.tick) begin
+        rel_q <= rel_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      base_term_q[0] <= pending_fire - PERIOD_W'(3);
+      base_term_q[1] <= pending_fire - PERIOD_W'(3) - PERIOD_W'(1 << (PERIOD_W / 2));
+      base_term_q[2] <= pending_fire - PERIOD_W'(3) + PERIOD_W'(1 << (PERIOD_W / 2));
+      samples_q <= pending_samples;
+      depth_q <= start_depth;
+      offset0_q <= DELAY_W'(pending_t0) + signed'(DELAY_W'(start_depth) << 3);
+    end
+  end
+
+  // COMMON TERMS OF THE STEP
+  // The step from sample n to n + 1 runs in period P0 + n - 1. Its first stage needs K(n)
+  // and T + 8 R(n) in both cycles of that period, and its second stage needs
+  // T + 8 R(n + 1) in the second cycle and in the tick cycle after, so that term moves on
+  // at the end of tick cycles.
+  logic [RES_W-1:0] depth_term_q;
+  logic signed [DELAY_W-1:0] delay_term_q;
+  logic signed [DELAY_W-1:0] next_delay_term_q;
+
+  always_ff @(posedge clk_i) begin
+    if (active_q && !tb_i.tick) begin
+      depth_term_q <= ((RES_W'(depth_q) + RES_W'(rel_q) + RES_W'(2)) << 11) + RES_W'(1024);
+      delay_term_q <= offset0_q + (DELAY_W'(rel_q + 2) <<< 3);
+    end
+    if (active_q && tb_i.tick) begin
+      next_delay_term_q <= offset0_q + (DELAY_W'(rel_q + 2) <<< 3);
+    end
+  end
+
+  // LINE INITIALIZER
+  logic init_busy;
+  logic init_write;
+  logic [PATH_W-1:0] init_index;
+  lbf_dg_state_t init_state[2];
+  logic init_fault;
+  logic init_fault_q;
+
+  lbf_dg_init #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_init (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (init_start_q),
+      .bank_i       (line_bank),
+      .beam_i       (line_beam),
+      .depth_i      (depth_q),
+      .delay_term_i (offset0_q),
+      .elem_i       (elem_i),
+      .busy_o       (init_busy),
+      .write_valid_o(init_write),
+      .write_index_o(init_index),
+      .write_state_o(init_state),
+      .write_fault_o(init_fault)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) init_fault_q <= 1'b0;
+    else if (start) init_fault_q <= 1'b0;
+    else if (init_fault) init_fault_q <= 1'b1;
+  end
+
+  // TRACKERS
+  logic signed [DELAY_W-1:0] delay[NUM_CHANNELS][NUM_BEAMS];
+  logic [NUM_BEAMS-1:0] fault[NUM_CHANNELS];
+  logic [NUM_PATHS-1:0] new_fault;
+
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : gen_path
+    logic signed [DELAY_W-1:0] path_delay[2];
+    logic [1:0] path_fault;
+
+    lbf_dg_tracker u_tracker (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .tick_i           (tb_i.tick),
+        .step_i           (step),
+        .depth_term_i     (depth_term_q),
+        .delay_term_i     (delay_term_q),
+        .next_delay_term_i(next_delay_term_q),
+        .write_i          (init_write && init_index == PATH_W'(p)),
+        .write_state_i    (init_state),
+        .delay_o          (path_delay),
+        .fault_o          (path_fault),
+        .new_fault_o      (new_fault[p])
+    );
+
+    assign delay[p/2][2*(p%2)] = path_delay[0];
+    assign delay[p/2][2*(p%2)+1] = path_delay[1];
+    assign fault[p/2][2*(p%2)+:2] = path_fault;
+  end
+
+  // WINDOW BASES
+  logic [PERIOD_W-1:0] base[NUM_CHANNELS];
+  lbf_tap_sel_t tap[NUM_CHANNELS][NUM_BEAMS];
+  logic signed [TAP_POS_W-1:0] position[NUM_CHANNELS][NUM_BEAMS];
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_channel
+    lbf_dg_base u_base (
+        .base_term_i(base_term_q),
+        .delay_i    (delay[c]),
+        .fault_i    (fault[c]),
+        .base_o     (base[c]),
+        .tap_o      (tap[c]),
+        .position_o (position[c])
+    );
+  end
+
+  // FAULT PULSE
+  // A step's two beams finish in the second cycle of one period and the first of the next,
+  // so faults of the tick cycle join those of the cycle before.
+  logic fault_pending_q;
+  logic any_new_fault;
+
+  assign any_new_fault = |new_fault;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fault_pending_q <= 1'b0;
+    else if (tb_i.tick) fault_pending_q <= fault_pending_q || any_new_fault;
+    else fault_pending_q <= any_new_fault;
+  end
+
+  // OUTPUTS
+  logic load;
+  logic fill_q;
+  logic valid_q;
+  logic trk_fault_q;
+  lbf_tag_t tag_q;
+  logic [PERIOD_W-1:0] base_q[NUM_CHANNELS];
+  lbf_tap_sel_t tap_q[NUM_CHANNELS][NUM_BEAMS];
+
+  assign load = !tb_i.tick && (fill_next || valid_next);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q <= 1'b0;
+      valid_q <= 1'b0;
+      trk_fault_q <= 1'b0;
+      tag_q <= '0;
+    end else if (tb_i.tick) begin
+      fill_q  <= 1'b0;
+      valid_q <= 1'b0;
+    end else begin
+      fill_q <= fill_next;
+      valid_q <= valid_next;
+      trk_fault_q <= valid_next && (fault_pending_q || (index_next == 0 && init_fault_q));
+      if (load) begin
+        tag_q <= '{
+            slot: slot_q,
+            index: index_next,
+            first: index_next == 0,
+            last: valid_next && index_next == INDEX_W'(samples_q - 1'b1)
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      base_q <= base;
+      tap_q  <= tap;
+    end
+  end
+
+  assign dg_fill_o = fill_q;
+  assign dg_valid_o = valid_q;
+  assign dg_tag_o = tag_q;
+  assign dg_base_o = base_q;
+  assign dg_tap_o = tap_q;
+  assign dg_trk_fault_o = trk_fault_q;
+
+  // ASSERTIONS
+  `LBF_ASSERT(a_valid_tick, dg_valid_o |-> tb_i.tick)
+  `LBF_ASSERT(a_fill_tick, dg_fill_o |-> tb_i.tick)
+  `LBF_ASSERT(a_fill_or_valid, !(dg_fill_o && dg_valid_o))
+  `LBF_ASSERT(a_one_waiting, admit_valid_i |-> !pending_q)
+  `LBF_ASSERT(a_start_free, pending_q && !tb_i.tick && until_start == '1 |-> !active_q)
+  `LBF_ASSERT(a_slot_held, active_q |-> slot_valid_i[slot_q])
+  `LBF_ASSERT(a_init_before_fill,
+              !tb_i.tick && active_q && rel_next == -REL_W'(WINDOW_FILL) |-> !init_busy)
+  `LBF_ASSERT(a_init_in_gap, init_start_q |-> rel_q == -REL_W'(INIT_LEAD))
+  `LBF_ASSERT_KNOWN(a_valid_known, dg_valid_o)
+  `LBF_ASSERT_KNOWN(a_fill_known, dg_fill_o)
+
+`ifndef SYNTHESIS
+  // Read positions and bases move forward by at most one sample per output sample.
+  logic [PERIOD_W-1:0] last_base_q[NUM_CHANNELS];
+  logic signed [TAP_POS_W-1:0] last_position_q[NUM_CHANNELS][NUM_BEAMS];
+
+  always_ff @(posedge clk_i) begin
+    if (!tb_i.tick && valid_next) begin
+      last_base_q <= base;
+      last_position_q <= position;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_advance
+    `LBF_ASSERT(a_base_advance,
+                !tb_i.tick && valid_next && index_next != 0 |-> base[c] - last_base_q[c] <= 1)
+    for (genvar b = 0; b < NUM_BEAMS; b++) begin : gen_beam
+      `LBF_ASSERT(a_position_advance,
+                  !tb_i.tick && valid_next && index_next != 0 |->
+                  position[c][b] - last_position_q[c][b] inside {0, 1})
+    end
+  end
+`endif
 
 endmodule

@@ -1,0 +1,418 @@
+Delay generator
+===============
+
+``lbf_delaygen`` gives every channel-beam its read position for every output sample of a
+line, as a window base per channel and a tap selection per channel-beam. The delays are
+exact geometric delays rounded to 1/16 sample. We get them from an integer recursion on
+the squared receive distance, checked each period against a small set of candidates, so
+there is no delay table, no divider and no square root per channel. A line initializer
+shared by all channels computes every channel-beam's start state with four pipelined
+square roots before the line starts.
+
+For channel c, beam b and output sample n the read position relative to the fire, in
+samples, is
+
+    p = t0 + r + sqrt(S),  r = r0 + n / 2,  S = |O_b - E_c|^2 + 2 r u_b . (O_b - E_c) + r^2
+
+with t0 the transmit offset, O_b the beam origin and u_b = (sin, cos) the beam direction
+from the line's scan entry (``desc.entry``), E_c the element position from the element
+table of the line's bank and r0 the bank's ``START_DEPTH``. Linear, steered, phased and
+convex geometry all use this one formula with different tables.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 70
+
+   * - Port
+     - Dir
+     - Description
+   * - ``tb_i``
+     - in
+     - time base, ``tick`` in the first cycle of every period
+   * - ``slot_valid_i``, ``desc_i``
+     - in
+     - descriptor slots, read by slot while a line is in the delay generator
+   * - ``admit_valid_i``, ``admit_slot_i``
+     - in
+     - one-cycle pulse for every admitted line, in fire order
+   * - ``elem_i[bank][c]``, ``bank_regs_i[bank]``
+     - in
+     - element table and ``START_DEPTH`` of the line's bank
+   * - ``dg_fill_o``
+     - out
+     - window fill before sample 0 of a line
+   * - ``dg_valid_o``
+     - out
+     - output sample valid, tick cycle only
+   * - ``dg_tag_o``
+     - out
+     - slot, sample index n, first (n = 0) and last (n = N - 1)
+   * - ``dg_base_o[c]``
+     - out
+     - window base of channel c, absolute period number
+   * - ``dg_tap_o[c][b]``
+     - out
+     - ``{mute, offset, phase}`` of channel-beam (c, b)
+   * - ``dg_trk_fault_o``
+     - out
+     - a channel-beam faulted at this sample
+
+All outputs change only in the first cycle of a period and hold for both cycles.
+
+Integer form
+------------
+
+All geometry is in sample units, one sample being the path sound travels in one sample
+period. We work with the raw field codes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Field
+     - Unit
+   * - T
+     - ``desc.entry.t0``, signed
+     - 1/16 sample
+   * - Ox_b, Oz_b
+     - ``desc.entry.beam[b].origin``, signed
+     - 1/16 sample
+   * - s_b, k_b
+     - ``sin_theta``, ``cos_theta``, signed
+     - 2^-20
+   * - Ex_c, Ez_c
+     - ``elem_i[desc.bank][c]``, signed
+     - 1/16 sample
+   * - R0
+     - ``bank_regs_i[desc.bank].start_depth``, unsigned
+     - 1/2 sample
+
+A line of the self-test bank (``BANK_SELFTEST``) uses built-in values instead of the two
+tables: Ex_c = 48 (2 c - ``NUM_CHANNELS`` + 1), Ez_c = 0 (a 6-sample pitch centred on
+x = 0) and R0 = 32 (16 samples).
+
+For each channel-beam the line constants are
+
+* Dx = Ox_b - Ex_c and Dz = Oz_b - Ez_c (17 bits),
+* W = s_b Dx + k_b Dz (exact),
+* P = floor((W + 2^11) / 2^12), the projection rounded half up,
+
+and for sample n, with R = R0 + n (twice the depth r),
+
+    Z(n) = 16 (Dx^2 + Dz^2) + P R + 1024 R^2.
+
+With the unrounded projection Z would be exactly 4096 S. P is the only rounded quantity.
+Its error is at most R / 2 in Z, which moves sqrt(S) by at most (r / sqrt(S)) 2^-13
+samples. That is below 2^-12.5 samples for steering up to 45 degrees (sqrt(S) >= r cos
+45 degrees on a flat or convex array), well inside the 1/512-sample margin.
+
+The applied delay on the 1/16-sample grid is
+
+    q(n) = T + 8 R + Q(n),  Q(n) = floor((isqrt(Z(n)) + 2) / 4)
+
+where isqrt is the integer square root (largest y with y^2 <= Z). Q(n) is sqrt(Z) / 4
+rounded half up, and since T + 8 R is an integer, q = round(16 p) with ties rounded up
+(to the later sample). Equivalently Q is the integer with
+
+    4 (2 Q - 1)^2 <= Z(n) < 4 (2 Q + 1)^2.
+
+A legal line keeps 4 <= sqrt(S) < 8,192 samples for every channel-beam and sample, so
+Z(n) lies in [2^16, 2^38) and Q(n) in [64, 2^17).
+
+Recursion
+---------
+
+Z is quadratic in n with a constant second difference:
+
+    Z(n + 1) = Z(n) + P + K(n),  K(n) = 2048 R + 1024,  K(n + 1) = K(n) + 2048.
+
+K(n) is common to every channel-beam of the line. Each channel-beam keeps
+
+* its delay q(n), 20 bits signed, from which Q(n) = q(n) - T - 8 R is recovered with the
+  common term T + 8 R,
+* the last step v(n) = Q(n) - Q(n - 1), in [-8, 8],
+* the residual e(n) = Z(n) - 16 Q(n)^2,
+* P and a sticky fault bit.
+
+The residual replaces Z so that the datapath is 28 bits wide instead of 38. e, P, K and
+the value d below are kept as 28-bit two's complement numbers, wrapping modulo 2^28. For a
+channel-beam that has not faulted the true values never reach the wrap.
+
+The step from n to n + 1 predicts Qp = Q(n) + v(n) and forms
+
+    d = e(n) + P + K(n) - 16 v (2 Q(n) + v)   (= Z(n + 1) - 16 Qp^2, wrapped)
+
+The candidates are Qp + j for j = -2 to 2, limited to -8 <= v + j <= 8 (a q-step of 0 to
+16). With the thresholds
+
+    T_j = 16 Qp (2 j - 1) + 4 (2 j - 1)^2,  j = -2 to 3
+
+candidate j is the rounded root exactly when T_j <= d < T_(j+1). The thresholds rise with
+j for Qp >= 3, and the compares are exact. Let j_lo and j_hi be the lowest and highest
+allowed j. The tracker takes
+
+    j = (number of j' in -1 to 2 with d >= T_j') - 2, clamped to [j_lo, j_hi]
+
+and records a fault when d < T_(j_lo) (the step is below the candidates) or
+d >= T_(j_hi + 1) (above them). Without a fault this j is the candidate that brackets d,
+and with one it is the nearest allowed candidate.
+
+Then Q(n + 1) = Qp + j, v(n + 1) = v + j and
+e(n + 1) = d - 32 j Qp - 16 j^2. In terms of q, the candidates are q + v' - 2 to
+q + v' + 2 with v' = v + 8 the last q-step.
+
+A fault is sticky. The channel-beam is muted from the faulted sample to the end of the
+line, and it keeps stepping by the rule above so that its position still advances by 0 to
+1 sample per output sample.
+
+Minimum start depth
+~~~~~~~~~~~~~~~~~~~
+
+The tracker is exact while the rounded delay's second difference stays within +-2. With
+f(n) = 16 p(n), the rounding errors of three neighbouring samples lie in (-1/2, 1/2], so
+the second difference of q differs from that of f by less than 2. It is therefore within
++-2 whenever |f''| <= 1. With h the distance of the element from the beam axis,
+
+    f''(n) = 4 h^2 / S^(3/2) <= 4 / sqrt(S)
+
+so sqrt(S) >= 4 samples is enough. For elements on the line of the origins (linear and
+phased arrays) or behind it (convex arrays) and steering up to 45 degrees,
+sqrt(S) >= r cos 45 degrees, so we need r0 >= 4 sqrt(2) = 5.66 samples.
+``START_DEPTH`` must therefore be at least 6 samples (code 12).
+
+Below that depth a channel-beam whose delay bends too fast near the surface can step
+outside the candidates. It is then faulted and muted for the rest of the line. It is never
+read at a wrong delay, because a step outside the candidates always shows as d outside
+[T_(j_lo), T_(j_hi + 1)).
+
+Window base and taps
+--------------------
+
+From q the tap convention is i = q >> 4 (floor) and phase = q & 15. The four taps of the
+channel-beam are the absolute period positions F + i - 1 to F + i + 2, so the first tap is
+F + i - 1 (F = ``desc.fire_period``). With i_min and i_max the smallest and largest i of
+the four beams of channel c, and m = floor((i_min + i_max) / 2),
+
+* ``dg_base_o[c]`` = F - 3 + m, modulo 2^32, which is floor((min + max) / 2) - 2 over
+  the four first-tap positions,
+* offset_b = i_b + 2 - m, the first tap relative to the base.
+
+A channel-beam is muted for a sample when its offset lies outside 0 to 4 (some tap
+outside [base, base + 7]) or it has faulted. A muted channel-beam has
+``dg_tap_o[c][b]`` = {1, 0, 0}. Otherwise it is {0, offset_b, phase_b}, and the applied
+delay can be read back as q = 16 (base + offset + 1 - F) + phase.
+
+Faulted beams take part in the base. The base serves every set of beams whose first taps
+lie within 4 samples of each other. Beyond that spread the outer beams are muted, which
+happens on wide apertures with closely spaced beams well before maximum steering. Muting
+is counted downstream for active channel-beams only.
+
+Because every position advances by 0 to 1 sample per output sample, i_min and i_max do as
+well, so every base advances by 0 or 1.
+
+Line timing
+-----------
+
+Let P0 = F + L - FE_LEAD be the period of sample 0, with L = ``desc.entry.latency`` and
+FE_LEAD = 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Periods
+     - Activity
+   * - P0 - 256 (G before P0)
+     - the line initializer starts in the tick cycle
+   * - P0 - 256 to P0 - 120
+     - the initializer runs, and the last start state is written in period P0 - 120
+       (at 128 channels)
+   * - P0 - 32 to P0 - 1
+     - ``dg_fill_o`` high, ``dg_base_o`` carries the bases of sample 0, ``dg_valid_o`` low
+   * - P0 + n, n = 0 to N - 1
+     - sample n: ``dg_valid_o`` high in the tick cycle, ``dg_base_o`` and ``dg_tap_o`` of
+       sample n, ``dg_tag_o`` = {slot, n, n = 0, n = N - 1}
+
+During the fill, ``dg_tag_o`` and ``dg_tap_o`` already carry sample 0's values. Outside a
+line's fill and samples ``dg_fill_o`` and ``dg_valid_o`` are low and the other outputs
+hold. ``dg_trk_fault_o`` is high in the period of every sample at which at least one
+channel-beam faults for the first time, and low otherwise.
+
+The admission rule F + L >= F_prev + L_prev + N_prev + G with G = 256 puts P0 - 256 at
+least one period after the previous line's last sample, so the initializer never
+overwrites state that the previous line still uses. The admit pulse comes a few cycles
+after the fire and L >= L_MIN, so it is always at least 200 periods ahead of the
+initializer start. Lines are started in admission order, and at most one admitted line
+waits while another runs.
+
+Line initializer
+----------------
+
+The initializer is the only place with square roots. The tracker needs the start value
+Q(0) and the start step, so each channel-beam takes two roots, of Z(0) and Z(1). Four
+pipelined integer square roots handle two channel-beams per cycle. Cycle k of the
+initializer (k = 0 to 2 ``NUM_CHANNELS`` - 1) takes channel k >> 1 and the beams
+2 (k & 1) and 2 (k & 1) + 1, so 512 channel-beams take 256 cycles at 128 channels.
+
+Per channel-beam the pipeline computes Dx, Dz, the two squares and W, then P, Z(0) and
+Z(1) = Z(0) + P + 1024 (2 R0 + 1). Each root is a restoring digit recurrence over a
+40-bit radicand, two result bits per stage. From y = isqrt(Z(0)) and the remainder
+Z(0) - y^2 it forms
+
+* Q(0) = floor((y + 2) / 4),
+* e(0) = Z(0) - 16 Q(0)^2, from the remainder without a multiplier,
+* v(0) = Q(1) - Q(0).
+
+If v(0) lies outside [-8, 8] it is clamped to that range and the channel-beam is faulted
+from sample 0 on. The first tracker step (to sample 1) then reproduces Q(1).
+
+The initializer takes its first channel-beams in the second cycle of period P0 - 256,
+and the pipeline writes a start state 17 cycles after it takes the channel-beams. It is
+busy for 2 ``NUM_CHANNELS`` + 18 cycles, 137 periods at 128 channels. The first fill base
+is formed in period P0 - 33, so 86 periods of the gap G are left over.
+
+Tracker datapaths
+-----------------
+
+There are 2 ``NUM_CHANNELS`` tracker datapaths. Datapath 2 c + h serves channel c and the
+beams 2 h and 2 h + 1, one in each cycle of a period, in a two-stage pipeline:
+
+#. d and Qp of the first beam (tick cycle).
+#. compare, select and update of the first beam, d and Qp of the second beam (second
+   cycle).
+#. compare, select and update of the second beam (next tick cycle).
+
+The step to sample n runs in period P0 + n - 2, for n = 1 to N - 1. All four beams of a
+channel hold sample n during the second cycle of period P0 + n - 1, when the window base
+and taps are formed and registered for period P0 + n. Because the state holds q rather
+than Q, that last cycle needs no adder before the spread of the four beams, and the upper
+half of the 32-bit base is picked from F - 3 with its upper half as is, less one or plus
+one.
+
+We checked the stages with Yosys and OpenSTA on the SG13G2 slow corner (1.08 V, 125 C),
+without wires:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Longest path
+     - Area
+   * - tracker datapath (one of 2 ``NUM_CHANNELS``)
+     - 10.8 ns
+     - 41,900 um^2
+   * - base and taps of one channel
+     - 11.4 ns
+     - 11,500 um^2
+   * - line initializer (16 channels)
+     - 12.2 ns
+     - 514,000 um^2
+
+The 256 tracker datapaths of the 128-channel build are therefore about 10.7 mm^2, the
+largest part of the delay generator.
+
+Latency of a steered frame
+--------------------------
+
+The channel buffer reads a window with base b, presented in period T, only when
+16 <= T - b <= 1,024. Here T = F + L - 8 + n and b = F - 3 + m, and for a single beam
+direction m = i, so the line's reads fit when
+
+    21 + max (i - n) <= L <= 1,029 + min (i - n)
+
+over the active channel-beams. We take a 45-degree steered linear frame across a 38 mm,
+128-element aperture at 1,540 m/s and 32 MSa/s (pitch 6.17 samples, aperture 790 samples),
+t0 = 0, r0 = 8 samples, N = 8,192 and an aperture of f-number 1. The frame steers towards
+the far end of the array, so the first line (origin at the near end) looks across the
+array and the last line (origin at the far end) looks away from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - max (i - n)
+     - min (i - n)
+     - Allowed L
+   * - first, across the array
+     - 16
+     - -495
+     - 37 to 534
+   * - last, away from the array
+     - 659
+     - 16
+     - 680 to 1,045
+
+The across line is bound above by its far elements deep in the line, the away line below
+by its far elements at the start. No single L serves both lines, but [L_MIN, L_MAX] =
+[464, 719] contains a value for each (for example 488 and 700). Inactive channel-beams
+outside the f-number aperture can still fall outside the buffer near the start of the
+line. They miss in the channel buffer and carry zero weight.
+
+Reset
+-----
+
+Reset drops the waiting line and the running one, and clears ``dg_fill_o``,
+``dg_valid_o``, ``dg_tag_o`` and ``dg_trk_fault_o``. The tracker states, the bases and the
+taps are not reset, because the initializer rewrites every state before a line uses it.
+An admit in the first cycle after reset is taken.
+
+Assertions
+----------
+
+* Every channel-beam's first-tap position and every base advance by 0 or 1 from one
+  sample to the next.
+* Offsets of unmuted channel-beams are 0 to 4.
+* The initializer has finished before the fill starts, and no admit arrives while another
+  admitted line still waits.
+* ``dg_valid_o`` and ``dg_fill_o`` are high only in tick cycles and never together.
+* The line's slot is valid while the delay generator works on it.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/delaygen`` drives descriptors for linear, steered (+-45
+degrees), phased and convex geometry over full 8,192-sample lines, back to back at a PRI
+of 8,704. A NumPy script generates the tables and checks every output:
+
+* bit-exactly against an integer model of this section (bases, taps, mutes and faults),
+* every unmuted applied delay within 1/32 + 1/512 sample of the double-precision delay of
+  the geometry, computed with the exact beam angle,
+* the fill and sample timing above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Channels
+     - Lines
+   * - ``dg_unit16``
+     - 16
+     - linear, steered +45 and -45 degrees, phased, convex, a beam spread beyond the window
+       and a start depth of 0.5 sample that faults. One pair of lines meets the gap G exactly.
+   * - ``dg_unit128``
+     - 128
+     - first and last lines of the 38 mm frame steered +45 and -45 degrees
+   * - ``dg_reset16``
+     - 16
+     - a reset 3,000 samples into a steered line, and a convex line admitted in the first
+       cycle after it
+
+Results of both tests on the current RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Largest delay error (samples)
+     - Bound
+   * - ``dg_unit16``
+     - 0.031761
+     - 0.033203
+   * - ``dg_unit128``
+     - 0.031589
+     - 0.033203
+   * - ``dg_reset16``
+     - 0.031576
+     - 0.033203

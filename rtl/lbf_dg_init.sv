@@ -1,0 +1,323 @@
+// Line initializer: start state of every channel-beam from two integer square roots.
+module lbf_dg_init
+  import lbf_pkg::*;
+  import lbf_delaygen_pkg::*;
+#(
+    parameter int unsigned NUM_CHANNELS = 128,
+    localparam int unsigned PATH_W = $clog2(2 * NUM_CHANNELS)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic start_i,
+    input lbf_bank_e bank_i,
+    input lbf_beam_geom_t [NUM_BEAMS-1:0] beam_i,
+    input logic [DEPTH_W-1:0] depth_i,
+    input logic signed [DELAY_W-1:0] delay_term_i,  // T + 8 R0
+    input lbf_point_t elem_i[NUM_BANKS][NUM_CHANNELS],
+    output logic busy_o,
+    output logic write_valid_o,
+    output logic [PATH_W-1:0] write_index_o,
+    output lbf_dg_state_t write_state_o[2],
+    output logic write_fault_o
+);
+
+  `include "lbf_assert.svh"
+
+  localparam int unsigned COUNT = 2 * NUM_CHANNELS;
+  localparam int unsigned ROOT_STAGES = SQRT_W / 2;
+  localparam int unsigned SQUARE_W = 2 * DIFF_W;
+  localparam int unsigned PRODUCT_W = DIFF_W + DIR_W;
+  localparam int unsigned DEPTH_SQ_W = 2 * DEPTH_W + 10;
+  localparam int unsigned WIDE_W = RADICAND_W + 1;
+
+  // SEQUENCE
+  logic running_q;
+  logic [PATH_W-1:0] count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+      count_q   <= '0;
+    end else if (start_i) begin
+      running_q <= 1'b1;
+      count_q   <= '0;
+    end else if (running_q) begin
+      count_q <= count_q + 1'b1;
+      if (count_q == PATH_W'(COUNT - 1)) running_q <= 1'b0;
+    end
+  end
+
+  // LINE CONSTANTS
+  logic [DEPTH_SQ_W-1:0] depth_square;  // 1024 R0^2
+  logic [RES_W-1:0] depth_step;  // 1024 (2 R0 + 1)
+
+  assign depth_square = DEPTH_SQ_W'(depth_i) * DEPTH_SQ_W'(depth_i) << 10;
+  assign depth_step   = (RES_W'(depth_i) << 11) + RES_W'(1024);
+
+  // ELEMENT AND BEAM SELECT
+  logic [$clog2(NUM_CHANNELS)-1:0] channel;
+  lbf_point_t element;
+
+  assign channel = count_q[PATH_W-1:1];
+
+  always_comb begin
+    if (bank_i == BANK_SELFTEST) begin
+      element.x = POS_W'(SELFTEST_PITCH / 2 * (2 * int'(channel) - int'(NUM_CHANNELS) + 1));
+      element.z = '0;
+    end else begin
+      element = elem_i[bank_i[0]][channel];
+    end
+  end
+
+  // STAGE 1: OPERANDS
+  logic s1_valid_q;
+  logic [PATH_W-1:0] s1_index_q;
+  lbf_point_t s1_element_q;
+  lbf_beam_geom_t [1:0] s1_beam_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s1_valid_q <= 1'b0;
+    else s1_valid_q <= running_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_index_q   <= count_q;
+    s1_element_q <= element;
+    s1_beam_q[0] <= beam_i[{count_q[0], 1'b0}];
+    s1_beam_q[1] <= beam_i[{count_q[0], 1'b1}];
+  end
+
+  // STAGE 2: DIFFERENCES
+  logic s2_valid_q;
+  logic [PATH_W-1:0] s2_index_q;
+  logic signed [DIFF_W-1:0] s2_dx_q[2];
+  logic signed [DIFF_W-1:0] s2_dz_q[2];
+  logic signed [DIR_W-1:0] s2_sin_q[2];
+  logic signed [DIR_W-1:0] s2_cos_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s2_valid_q <= 1'b0;
+    else s2_valid_q <= s1_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_index_q <= s1_index_q;
+    for (int b = 0; b < 2; b++) begin
+      s2_dx_q[b]  <= DIFF_W'(s1_beam_q[b].origin.x) - DIFF_W'(s1_element_q.x);
+      s2_dz_q[b]  <= DIFF_W'(s1_beam_q[b].origin.z) - DIFF_W'(s1_element_q.z);
+      s2_sin_q[b] <= s1_beam_q[b].sin_theta;
+      s2_cos_q[b] <= s1_beam_q[b].cos_theta;
+    end
+  end
+
+  // STAGE 3: PRODUCTS
+  logic s3_valid_q;
+  logic [PATH_W-1:0] s3_index_q;
+  logic signed [SQUARE_W-1:0] s3_dxx_q[2];
+  logic signed [SQUARE_W-1:0] s3_dzz_q[2];
+  logic signed [PRODUCT_W-1:0] s3_wx_q[2];
+  logic signed [PRODUCT_W-1:0] s3_wz_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s3_valid_q <= 1'b0;
+    else s3_valid_q <= s2_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    s3_index_q <= s2_index_q;
+    for (int b = 0; b < 2; b++) begin
+      s3_dxx_q[b] <= s2_dx_q[b] * s2_dx_q[b];
+      s3_dzz_q[b] <= s2_dz_q[b] * s2_dz_q[b];
+      s3_wx_q[b]  <= s2_sin_q[b] * s2_dx_q[b];
+      s3_wz_q[b]  <= s2_cos_q[b] * s2_dz_q[b];
+    end
+  end
+
+  // STAGE 4: DISTANCE AND ROUNDED PROJECTION
+  logic s4_valid_q;
+  logic [PATH_W-1:0] s4_index_q;
+  logic [SQUARE_W:0] s4_dsq_q[2];
+  logic signed [RES_W-1:0] s4_projection_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s4_valid_q <= 1'b0;
+    else s4_valid_q <= s3_valid_q;
+  end
+
+  logic [SQUARE_W:0] dsq[2];
+  logic signed [PRODUCT_W:0] projection[2];
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      dsq[b] = (SQUARE_W + 1)'(unsigned'(s3_dxx_q[b])) + (SQUARE_W + 1)'(unsigned'(s3_dzz_q[b]));
+      projection[b] = (PRODUCT_W + 1)'(s3_wx_q[b]) + (PRODUCT_W + 1)'(s3_wz_q[b]) + 2048;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s4_index_q <= s3_index_q;
+    for (int b = 0; b < 2; b++) begin
+      s4_dsq_q[b] <= dsq[b];
+      s4_projection_q[b] <= RES_W'(projection[b] >>> 12);
+    end
+  end
+
+  // STAGE 5: TERMS OF Z(0)
+  logic s5_valid_q;
+  logic [PATH_W-1:0] s5_index_q;
+  logic signed [WIDE_W-1:0] s5_square_q[2];
+  logic signed [WIDE_W-1:0] s5_linear_q[2];
+  logic signed [RES_W-1:0] s5_projection_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s5_valid_q <= 1'b0;
+    else s5_valid_q <= s4_valid_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    s5_index_q <= s4_index_q;
+    for (int b = 0; b < 2; b++) begin
+      s5_square_q[b] <= (WIDE_W'(s4_dsq_q[b]) << 4) + WIDE_W'(depth_square);
+      s5_linear_q[b] <= s4_projection_q[b] * signed'({1'b0, depth_i});
+      s5_projection_q[b] <= s4_projection_q[b];
+    end
+  end
+
+  // STAGE 6: Z(0) AND Z(1)
+  logic s6_valid_q;
+  logic [PATH_W-1:0] s6_index_q;
+  logic [RADICAND_W-1:0] s6_z0_q[2];
+  logic [RADICAND_W-1:0] s6_z1_q[2];
+  logic [RES_W-1:0] s6_projection_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s6_valid_q <= 1'b0;
+    else s6_valid_q <= s5_valid_q;
+  end
+
+  logic signed [WIDE_W-1:0] z0[2];
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) z0[b] = s5_square_q[b] + s5_linear_q[b];
+  end
+
+  always_ff @(posedge clk_i) begin
+    s6_index_q <= s5_index_q;
+    for (int b = 0; b < 2; b++) begin
+      s6_z0_q[b] <= RADICAND_W'(z0[b]);
+      s6_z1_q[b] <= RADICAND_W'(z0[b] + WIDE_W'(s5_projection_q[b]) + WIDE_W'(depth_step));
+      s6_projection_q[b] <= s5_projection_q[b];
+    end
+  end
+
+  // SQUARE ROOTS
+  logic [SQRT_W-1:0] root0[2];
+  logic [SQRT_W+1:0] remainder0[2];
+  logic [SQRT_W-1:0] root1[2];
+
+  for (genvar b = 0; b < 2; b++) begin : gen_root
+    logic [SQRT_W+1:0] unused_remainder;
+
+    lbf_dg_isqrt #(
+        .IN_W(RADICAND_W)
+    ) u_root0 (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .valid_i    (s6_valid_q),
+        .radicand_i (s6_z0_q[b]),
+        .root_o     (root0[b]),
+        .remainder_o(remainder0[b])
+    );
+
+    lbf_dg_isqrt #(
+        .IN_W(RADICAND_W)
+    ) u_root1 (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .valid_i    (s6_valid_q),
+        .radicand_i (s6_z1_q[b]),
+        .root_o     (root1[b]),
+        .remainder_o(unused_remainder)
+    );
+  end
+
+  // SIDE BAND ALONG THE ROOTS
+  logic [ROOT_STAGES-1:0] root_valid_q;
+  logic [PATH_W-1:0] root_index_q[ROOT_STAGES];
+  logic [RES_W-1:0] root_projection_q[ROOT_STAGES][2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) root_valid_q <= '0;
+    else root_valid_q <= {root_valid_q[ROOT_STAGES-2:0], s6_valid_q};
+  end
+
+  always_ff @(posedge clk_i) begin
+    root_index_q[0] <= s6_index_q;
+    root_projection_q[0] <= s6_projection_q;
+    for (int s = 1; s < ROOT_STAGES; s++) begin
+      root_index_q[s] <= root_index_q[s-1];
+      root_projection_q[s] <= root_projection_q[s-1];
+    end
+  end
+
+  // START STATE
+  logic write_valid_q;
+  logic [PATH_W-1:0] write_index_q;
+  lbf_dg_state_t write_state_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) write_valid_q <= 1'b0;
+    else write_valid_q <= root_valid_q[ROOT_STAGES-1];
+  end
+
+  logic [SQRT_W:0] rounded0[2];
+  logic [SQRT_W:0] rounded1[2];
+  logic signed [RES_W-1:0] correction[2];
+  logic signed [RES_W-1:0] residual[2];
+  logic signed [ROOT_W:0] step[2];
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      rounded0[b] = (SQRT_W + 1)'(root0[b]) + (SQRT_W + 1)'(2);
+      rounded1[b] = (SQRT_W + 1)'(root1[b]) + (SQRT_W + 1)'(2);
+
+      // 4 Q(0) = y - correction, so 16 Q(0)^2 follows from y^2 without a multiplier
+      correction[b] = RES_W'(rounded0[b][1:0]) - RES_W'(2);
+      residual[b] = RES_W'(remainder0[b]) + ((correction[b] * RES_W'(root0[b])) <<< 1) -
+          correction[b] * correction[b];
+      step[b] = signed'((ROOT_W + 1)'(rounded1[b] >> 2)) - signed'((ROOT_W + 1)'(rounded0[b] >> 2));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_index_q <= root_index_q[ROOT_STAGES-1];
+    for (int b = 0; b < 2; b++) begin
+      write_state_q[b].delay <= delay_term_i + signed'(DELAY_W'(rounded0[b] >> 2));
+      write_state_q[b].residual <= residual[b];
+      write_state_q[b].projection <= root_projection_q[ROOT_STAGES-1][b];
+      if (step[b] > (ROOT_W + 1)'(STEP_MAX)) begin
+        write_state_q[b].step  <= STEP_W'(STEP_MAX);
+        write_state_q[b].fault <= 1'b1;
+      end else if (step[b] < -(ROOT_W + 1)'(STEP_MAX)) begin
+        write_state_q[b].step  <= STEP_W'(-STEP_MAX);
+        write_state_q[b].fault <= 1'b1;
+      end else begin
+        write_state_q[b].step  <= STEP_W'(step[b]);
+        write_state_q[b].fault <= 1'b0;
+      end
+    end
+  end
+
+  assign write_valid_o = write_valid_q;
+  assign write_index_o = write_index_q;
+  assign write_state_o = write_state_q;
+  assign write_fault_o = write_valid_q && (write_state_q[0].fault || write_state_q[1].fault);
+
+  assign busy_o = running_q || s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q ||
+      s5_valid_q || s6_valid_q || (|root_valid_q) || write_valid_q;
+
+  // ASSERTIONS
+  `LBF_ASSERT(a_start_idle, start_i |-> !busy_o)
+  `LBF_ASSERT_KNOWN(a_write_known, write_valid_o)
+
+endmodule
