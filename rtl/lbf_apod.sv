@@ -1,6 +1,7 @@
 // Aperture and apodization weights per channel-beam.
 module lbf_apod
   import lbf_pkg::*;
+  import lbf_apod_pkg::*;
 #(
     parameter int unsigned NUM_CHANNELS = 128
 ) (
@@ -21,10 +22,216 @@ module lbf_apod
     output logic [NUM_BEAMS-1:0] ap_active_o[NUM_CHANNELS]
 );
 
-  // PLACEHOLDER
-  assign ap_valid_o = '0;
-  assign ap_tag_o = '0;
-  assign ap_weight_o = '{default: '0};
-  assign ap_active_o = '{default: '0};
+  `include "lbf_assert.svh"
+
+  localparam int unsigned NUM_PAIRS = 2 * NUM_CHANNELS;
+  localparam int unsigned PAIR_W = $clog2(NUM_PAIRS);
+  localparam logic [PERIOD_W-1:0] INIT_LEAD = PERIOD_W'(FRONT_GAP);
+
+  // LINE QUEUE
+  // The line in work and at most one admitted line waiting behind it. A line is done when its
+  // last sample is loaded, a period before it is shown, so that the registered constants of
+  // the next line are ready for an initializer start right after the last sample.
+  logic cur_valid_q;
+  logic [SLOT_W-1:0] cur_slot_q;
+  logic next_valid_q;
+  logic [SLOT_W-1:0] next_slot_q;
+  logic line_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q  <= 1'b0;
+      cur_slot_q   <= '0;
+      next_valid_q <= 1'b0;
+      next_slot_q  <= '0;
+    end else if (line_end) begin
+      cur_valid_q  <= next_valid_q || admit_valid_i;
+      cur_slot_q   <= next_valid_q ? next_slot_q : admit_slot_i;
+      next_valid_q <= next_valid_q && admit_valid_i;
+      next_slot_q  <= admit_slot_i;
+    end else if (admit_valid_i) begin
+      if (!cur_valid_q) begin
+        cur_valid_q <= 1'b1;
+        cur_slot_q  <= admit_slot_i;
+      end else begin
+        next_valid_q <= 1'b1;
+        next_slot_q  <= admit_slot_i;
+      end
+    end
+  end
+
+  // LINE CONSTANTS
+  lbf_desc_t desc;
+  logic [0:0] bank;
+  logic uniform;
+  logic [AP_SLOPE_W-1:0] slope;
+  logic [PERIOD_W-1:0] first_period;
+  logic [PERIOD_W-1:0] offset;  // period relative to sample 0
+  logic [PERIOD_W-1:0] offset_next;
+  logic [PERIOD_W-1:0] num_samples;
+
+  always_comb begin
+    desc = desc_i[cur_slot_q];
+    bank = desc.bank[0];
+    uniform = desc.bank == BANK_SELFTEST;
+    slope = uniform ? '0 : bank_regs_i[bank].aperture_slope;
+    first_period = desc.fire_period + PERIOD_W'(desc.entry.latency) - PERIOD_W'(FE_LEAD);
+    offset = tb_i.period - first_period;
+    offset_next = offset + 1'b1;
+    num_samples = PERIOD_W'(desc.entry.num_samples);
+  end
+
+  logic unused_fields;
+  assign unused_fields = ^{desc.num_blocks, desc.generation, desc.line_index};
+
+  // The bank and descriptor of a line are stable long before its initializer starts.
+  logic uniform_q;
+  logic [AP_SLOPE_W-1:0] slope_q;
+  logic [AP_RES_W-1:0] start_width_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uniform_q <= 1'b0;
+      slope_q <= '0;
+      start_width_q <= '0;
+    end else begin
+      uniform_q <= uniform;
+      slope_q <= slope;
+      start_width_q <= AP_RES_W'(bank_regs_i[bank].start_depth) * AP_RES_W'(slope);
+    end
+  end
+
+  // SCHEDULE
+  // Flags are decided a cycle ahead so that the fan-out to the datapaths starts at
+  // flip-flops. A tick cycle is followed by the second cycle of the same period.
+  logic tick;
+  logic [PERIOD_W-1:0] ahead;  // offset of the coming cycle
+  logic [PERIOD_W-1:0] ahead_next;
+  logic init_start_q;
+  logic in_line_q;
+  logic present_q;
+  logic step_q;
+
+  assign tick = tb_i.tick;
+
+  always_comb begin
+    ahead = tick ? offset : offset_next;
+    ahead_next = ahead + 1'b1;
+    line_end = cur_valid_q && !tick && offset_next == num_samples - 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_start_q <= 1'b0;
+      in_line_q <= 1'b0;
+      present_q <= 1'b0;
+      step_q <= 1'b0;
+    end else begin
+      init_start_q <= cur_valid_q && !tick && ahead == -INIT_LEAD;
+      in_line_q <= cur_valid_q && !line_end && ahead_next <= num_samples;
+      present_q <= cur_valid_q && tick && ahead_next < num_samples;
+      step_q <= cur_valid_q && !line_end && ahead_next <= num_samples && (tick || ahead_next != '0);
+    end
+  end
+
+  // APERTURE WIDTH
+  // W(n + 1) and W(n + 2) in period P0 + n, for the first and the second beam.
+  logic [AP_RES_W-1:0] width_q;
+  logic [AP_RES_W-1:0] width_second_q;
+  logic [AP_RES_W-1:0] width;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      width_q <= '0;
+      width_second_q <= '0;
+    end else if (init_start_q) begin
+      width_q <= start_width_q;
+      width_second_q <= start_width_q + AP_RES_W'(slope_q);
+    end else if (in_line_q && !tick) begin
+      width_q <= width_second_q;
+      width_second_q <= width_second_q + AP_RES_W'(slope_q);
+    end
+  end
+
+  assign width = tick ? width_q : width_second_q;
+
+  // LINE INITIALIZER
+  logic init_busy;
+  logic init_write;
+  logic [PAIR_W-1:0] init_pair;
+  lbf_ap_state_t init_state[2];
+
+  lbf_apod_init #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_init (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (init_start_q),
+      .uniform_i    (uniform_q),
+      .elem_i       (elem_i[bank]),
+      .beam_i       (desc.entry.beam),
+      .width_i      (start_width_q),
+      .slope_i      (slope_q),
+      .busy_o       (init_busy),
+      .write_o      (init_write),
+      .write_pair_o (init_pair),
+      .write_state_o(init_state)
+  );
+
+  // DATAPATH PAIRS
+  logic [NUM_CHANNELS-1:0] dead;
+
+  assign dead = dead_mask_i[cur_slot_q];
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_channel
+    for (genvar h = 0; h < 2; h++) begin : gen_pair
+      logic [APOD_W-1:0] weight[2];
+      logic [1:0] active;
+
+      lbf_apod_pair u_pair (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .tick_i      (tick),
+          .step_i      (step_q),
+          .width_i     (width),
+          .slope_i     (slope_q),
+          .load_i      (init_write && init_pair == PAIR_W'(2 * c + h)),
+          .load_state_i(init_state),
+          .present_i   (present_q),
+          .table_i     (apod_i[bank]),
+          .uniform_i   (uniform_q),
+          .dead_i      (dead[c]),
+          .weight_o    (weight),
+          .active_o    (active)
+      );
+
+      assign ap_weight_o[c][2*h] = weight[0];
+      assign ap_weight_o[c][2*h+1] = weight[1];
+      assign ap_active_o[c][2*h+:2] = active;
+    end
+  end
+
+  // OUTPUT STREAM
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ap_valid_o <= 1'b0;
+      ap_tag_o   <= '0;
+    end else begin
+      ap_valid_o <= present_q && !tick;
+      if (present_q && !tick) begin
+        ap_tag_o.slot  <= cur_slot_q;
+        ap_tag_o.index <= INDEX_W'(offset_next);
+        ap_tag_o.first <= offset_next == '0;
+        ap_tag_o.last  <= offset_next == num_samples - 1'b1;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  `LBF_ASSERT(a_valid_in_tick, ap_valid_o |-> tick)
+  `LBF_ASSERT(a_one_waiting, admit_valid_i && !line_end |-> !(cur_valid_q && next_valid_q))
+  `LBF_ASSERT(a_slot_valid, cur_valid_q |-> slot_valid_i[cur_slot_q])
+  `LBF_ASSERT(a_init_in_time, in_line_q |-> !init_busy && !init_write)
+  `LBF_ASSERT(a_flags_in_their_cycle, present_q |-> !tick)
 
 endmodule

@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+"""Checks an aperture unit trace against a model written from the aperture section."""
+
+import sys
+
+import numpy as np
+
+BEAMS = 4
+SELFTEST = 2
+UNIT = 0x8000
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def parse(path):
+    elem, table, lines, samples = {}, {}, [], []
+    current = None
+    for line in open(path):
+        f = line.split()
+        if f[0] == "E":
+            bank, c, x, z = map(int, f[1:])
+            elem[(bank, c)] = (signed(x, 16), signed(z, 16))
+        elif f[0] == "K":
+            bank, i, value = map(int, f[1:])
+            table[(bank, i)] = value
+        elif f[0] == "RESET":
+            lines.append(dict(reset=int(f[1])))
+        elif f[0] == "LINE":
+            slot, bank, depth, slope, p0, n, dead = map(int, f[1:])
+            lines.append(dict(slot=slot, bank=bank, depth=depth, slope=slope, p0=p0, n=n,
+                              dead=dead, beams=[]))
+        elif f[0] == "B":
+            ox, oz, s, k = map(int, f[2:])
+            lines[-1]["beams"].append((signed(ox, 16), signed(oz, 16), signed(s, 22),
+                                       signed(k, 22)))
+        elif f[0] == "AP":
+            period, slot, index, first, last = map(int, f[1:])
+            current = dict(period=period, slot=slot, index=index, first=first, last=last,
+                           out={})
+            samples.append(current)
+        elif f[0] == "A":
+            c = int(f[1])
+            values = list(map(int, f[2:]))
+            current["out"][c] = [(values[2 * b], values[2 * b + 1]) for b in range(BEAMS)]
+    return elem, table, lines, samples
+
+
+def distances(line, elem, channels):
+    h = np.zeros((channels, BEAMS), dtype=np.int64)
+    for c in range(channels):
+        ex, ez = elem[(line["bank"] % 2, c)]
+        for b, (ox, oz, s, k) in enumerate(line["beams"]):
+            d = k * (ex - ox) - s * (ez - oz)
+            h[c, b] = (abs(d) + 2**8) >> 9
+    return h
+
+
+def expected(line, elem, table, n, channels, h):
+    width = (line["depth"] + n) * line["slope"]
+    out = {}
+    for c in range(channels):
+        dead = (line["dead"] >> c) & 1
+        row = []
+        for b in range(BEAMS):
+            if line["bank"] == SELFTEST:
+                active = int(not dead)
+                row.append((UNIT if active else 0, active))
+                continue
+            active = int(h[c, b] <= width and not dead)
+            index = 63 if width == 0 else min(63, (64 * int(h[c, b])) // width)
+            row.append((table[(line["bank"], index)] if active else 0, active))
+        out[c] = row
+    return out
+
+
+def main():
+    elem, table, lines, samples = parse(sys.argv[1])
+    channels = len(samples[0]["out"]) if samples else 0
+    errors = 0
+    position = 0
+    active_seen = 0
+    entries = double_drops = 0
+    for number, line in enumerate(lines):
+        if "reset" in line:
+            continue
+        # A line cut by a reset keeps only the samples shown before it.
+        cut = next((later["reset"] for later in lines[number + 1:] if "reset" in later), None)
+        if cut is not None and line["p0"] + line["n"] > cut + 1:
+            line["n"] = max(0, min(line["n"], cut + 1 - line["p0"]))
+            line["cut"] = True
+        h = distances(line, elem, channels)
+        if line["bank"] != SELFTEST:
+            for n in range(1, line["n"]):
+                before = (line["depth"] + n - 1) * line["slope"]
+                after = (line["depth"] + n) * line["slope"]
+                for value in h.flat:
+                    entries += int(before < value <= after)
+                    if value <= before:
+                        drop = min(63, 64 * int(value) // before) - min(63, 64 * int(value) // after)
+                        double_drops += int(drop == 2)
+        for n in range(line["n"]):
+            if position >= len(samples):
+                print(f"missing sample {n} of the line in slot {line['slot']}")
+                return 1
+            got = samples[position]
+            position += 1
+            head = (got["period"], got["slot"], got["index"], got["first"], got["last"])
+            last = int(n == line["n"] - 1 and "cut" not in line)
+            want_head = (line["p0"] + n, line["slot"], n, int(n == 0), last)
+            if head != want_head:
+                errors += 1
+                print(f"tag mismatch: got {head}, expected {want_head}")
+            want = expected(line, elem, table, n, channels, h)
+            for c in range(channels):
+                active_seen += sum(a for _, a in want[c])
+                if got["out"][c] != want[c]:
+                    errors += 1
+                    if errors < 20:
+                        print(f"slot {line['slot']} sample {n} channel {c}: got {got['out'][c]},"
+                              f" expected {want[c]} (H {list(h[c])}, depth {line['depth']},"
+                              f" slope {line['slope']})")
+    if position != len(samples):
+        print(f"{len(samples) - position} extra samples")
+        errors += 1
+    print(f"{len(lines)} lines, {position} samples, {active_seen} active channel-beam samples,"
+          f" {entries} aperture entries, {double_drops} double index steps, {errors} errors")
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,17 @@
+// Widths and per channel-beam state of the aperture unit.
+package lbf_apod_pkg;
+
+  localparam int unsigned AP_INDEX_W = 7;  // 0 to 64, 64 outside or at the edge
+  localparam int unsigned AP_SLOPE_W = 16;  // APERTURE_SLOPE, u2.14
+  localparam int unsigned AP_SCALED_W = AP_SLOPE_W + 6;  // k A
+  localparam int unsigned AP_RES_W = 30;  // residual, distance H and width W, 2^-15 sample
+  localparam int unsigned AP_DIST_W = 40;  // D, 2^-24 sample
+  localparam logic [AP_INDEX_W-1:0] AP_EDGE = 7'd64;
+
+  typedef struct packed {
+    logic [AP_RES_W-1:0] residual;
+    logic [AP_SCALED_W-1:0] scaled;
+    logic [AP_INDEX_W-1:0] index;
+  } lbf_ap_state_t;
+
+endpackage

@@ -1,0 +1,90 @@
+// Pipelined adder tree of one beam with output rounding and saturation.
+module lbf_bfsum_tree
+  import lbf_pkg::*;
+#(
+    parameter int unsigned NUM_INPUTS = 128,
+    parameter int unsigned TERM_W = 20
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic signed [TERM_W-1:0] term_i[NUM_INPUTS],
+    output logic signed [SUM_W-1:0] sum_o
+);
+
+  `include "lbf_assert.svh"
+
+  localparam int unsigned LEAVES = 128;
+  localparam int unsigned STAGE1_W = TERM_W + 2;
+  localparam int unsigned STAGE2_W = TERM_W + 4;
+  localparam int unsigned STAGE3_W = TERM_W + 6;
+  localparam int unsigned TOTAL_W = TERM_W + 7;
+  localparam int unsigned OUT_SHIFT = 3;
+
+  if (NUM_INPUTS > LEAVES) begin : gen_bad_size
+    $error("the tree takes at most %0d inputs", LEAVES);
+  end
+
+  // ZERO PADDING
+  logic signed [TERM_W-1:0] leaf[LEAVES];
+
+  for (genvar j = 0; j < LEAVES; j++) begin : gen_leaf
+    if (j < NUM_INPUTS) begin : gen_used
+      assign leaf[j] = term_i[j];
+    end else begin : gen_pad
+      assign leaf[j] = '0;
+    end
+  end
+
+  // LEVELS 1 AND 2
+  logic signed [STAGE1_W-1:0] stage1_q[LEAVES/4];
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < LEAVES / 4; i++) begin
+      stage1_q[i] <= STAGE1_W'(leaf[4*i]) + STAGE1_W'(leaf[4*i+1]) + STAGE1_W'(leaf[4*i+2]) +
+          STAGE1_W'(leaf[4*i+3]);
+    end
+  end
+
+  // LEVELS 3 AND 4
+  logic signed [STAGE2_W-1:0] stage2_q[LEAVES/16];
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < LEAVES / 16; i++) begin
+      stage2_q[i] <= STAGE2_W'(stage1_q[4*i]) + STAGE2_W'(stage1_q[4*i+1]) +
+          STAGE2_W'(stage1_q[4*i+2]) + STAGE2_W'(stage1_q[4*i+3]);
+    end
+  end
+
+  // LEVELS 5 AND 6
+  logic signed [STAGE3_W-1:0] stage3_q[LEAVES/64];
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < LEAVES / 64; i++) begin
+      stage3_q[i] <= STAGE3_W'(stage2_q[4*i]) + STAGE3_W'(stage2_q[4*i+1]) +
+          STAGE3_W'(stage2_q[4*i+2]) + STAGE3_W'(stage2_q[4*i+3]);
+    end
+  end
+
+  // LEVEL 7, ROUNDING AND SATURATION
+  localparam logic signed [TOTAL_W-1:0] SUM_MAX = TOTAL_W'((1 << (SUM_W - 1)) - 1);
+  localparam logic signed [TOTAL_W-1:0] SUM_MIN = -TOTAL_W'(1 << (SUM_W - 1));
+
+  logic signed [TOTAL_W-1:0] total;
+  logic signed [TOTAL_W-1:0] rounded;
+
+  always_comb begin
+    total   = TOTAL_W'(stage3_q[0]) + TOTAL_W'(stage3_q[1]);
+    rounded = (total + TOTAL_W'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rounded > SUM_MAX) sum_o <= SUM_MAX[SUM_W-1:0];
+    else if (rounded < SUM_MIN) sum_o <= SUM_MIN[SUM_W-1:0];
+    else sum_o <= SUM_W'(rounded);
+  end
+
+  // With terms inside the range the lanes check, 128 of them never reach the clamp. The check
+  // starts once the pipeline holds computed values.
+  `LBF_ASSERT(a_no_clamp, ##8 (rounded <= SUM_MAX && rounded >= SUM_MIN))
+
+endmodule
