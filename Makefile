@@ -6,7 +6,7 @@ FILELIST := rtl/lbf.f
 VLT      := rtl/lint/verilator.vlt
 SIZES    := 128 16
 
-.PHONY: all lint elab test clean
+.PHONY: all lint elab test mutants clean
 
 all: lint elab test
 
@@ -27,6 +27,9 @@ elab:
 
 test:
 	python3 dv/run.py
+
+mutants:
+	python3 dv/mutants/mutants.py run
 
 clean:
 	rm -rf build

@@ -109,6 +109,10 @@ fire cycle, and accepts the line only when all of these hold:
 #. the pulse repetition interval is at least PRI_MIN: F - F_prev >= 1,280;
 #. a descriptor slot is free.
 
+The host must also keep ``START_DEPTH`` of every bank at 32 (16 samples) or more. The
+aperture recursion is exact only from that depth on, and the delay tracker needs at least
+12. Admission does not check it, so a smaller value gives wrong weights and no error.
+
 F_prev and the other previous values belong to the last accepted line. A fire refused for
 reason 1 is only counted (``FIRE_REFUSED``). A fire refused for any other reason drops the
 line whole: it is counted (``FIRE_DROPPED``), its index is kept in ``LAST_DROP``, the
