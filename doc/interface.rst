@@ -312,5 +312,323 @@ in this order: the scan table (4,096 words), the element table (``NUM_CHANNELS``
 the apodization window, the gain table, the bank registers (16 words) and the filter
 spectra (1,024 words).
 
+Bits 31:16 of the apodization and gain words are not stored. They read as zero and enter
+the CRC as zero. Every other bit of these words is stored, reads back as written and
+enters the CRC, reserved fields included.
+
 Register map
 ------------
+
+The control registers sit at byte addresses 0x00000 to 0x0FFFF and the shadow bank at
+``SHADOW_BASE`` (0x10000). Every register is 32 bits wide and word aligned. Bits not
+listed are reserved: they read as zero and writes to them are ignored.
+
+Access types:
+
+* RO: read only. A write is refused with PSLVERR and changes nothing.
+* RW: read and write. A write honours ``pstrb_i`` per byte.
+* W1C: writing 1 to a bit clears it, writing 0 has no effect.
+* W1S: writing 1 starts an action. The bit reads as zero.
+* WC: any write with at least one strobe set clears the counter.
+
+.. list-table:: Control registers
+   :header-rows: 1
+   :widths: 10 20 8 12 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4C42_0100
+     - constant: 0x4C42 ("LB") in 31:16, major version 1 in 15:8, minor version 0 in 7:0
+   * - 0x004
+     - ``PARAMS``
+     - RO
+     - 0x0000_0480
+     - ``NUM_CHANNELS`` in 7:0 (0x80 in the product, 0x10 in the layout build),
+       descriptor slots (4) in 11:8
+   * - 0x008
+     - ``CTRL``
+     - RW, W1S
+     - 0
+     - see below
+   * - 0x00C
+     - ``STATUS``
+     - RO, W1C
+     - 0
+     - see below. A write is accepted and affects only ``STROBE_ERR``.
+   * - 0x010
+     - ``GENERATION``
+     - RO
+     - 0
+     - generation of the active bank in 15:0, increased by one (modulo 2^16) at every swap
+   * - 0x014
+     - ``CRC_EXPECTED``
+     - RW
+     - 0
+     - CRC-32 the host expects over the shadow bank
+   * - 0x018
+     - ``CRC_COMPUTED``
+     - RO
+     - 0
+     - CRC-32 of the last completed check (after the final complement)
+   * - 0x01C
+     - ``LAST_DROP``
+     - RO
+     - 0
+     - line index of the last dropped fire in 7:0
+   * - 0x020
+     - ``IRQ_RAW``
+     - W1C
+     - 0
+     - raw interrupt bits, set by their events (bit list below)
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one enable per interrupt bit
+   * - 0x028
+     - ``IRQ_STATUS``
+     - RO
+     - 0
+     - ``IRQ_RAW`` AND ``IRQ_ENABLE``
+   * - 0x030
+     - ``FIRE_REFUSED``
+     - WC
+     - 0
+     - fires refused while frozen, freezing or without a valid bank
+   * - 0x034
+     - ``FIRE_DROPPED``
+     - WC
+     - 0
+     - fires refused while running (lines dropped whole)
+   * - 0x038
+     - ``LINES_DROPPED``
+     - WC
+     - 0
+     - lines cut or removed by an output overrun
+   * - 0x03C
+     - ``MASKED_TAPS``
+     - WC
+     - 0
+     - sum of the per-line masked channel-beam counts reported by the front end
+   * - 0x040
+     - ``TRACKING_FAULTS``
+     - WC
+     - 0
+     - lines that ended with a tracking fault
+   * - 0x044
+     - ``CASCADE_LATENCY``
+     - reserved
+     - 0
+     - reserved for the cascade latency K. Reads as zero, writes are ignored.
+   * - 0x080 + 4 i
+     - ``DEAD_MASK[i]``
+     - RW
+     - 0
+     - dead lanes 32 i to 32 i + 31, one bit per lane, i < ceil(``NUM_CHANNELS`` / 32)
+   * - 0x100 + 4 c
+     - ``LANE_OFFSET[c]``
+     - RW
+     - 0
+     - offset of lane c, signed, in 11:0. Bits 31:12 read as copies of bit 11, and
+       only byte lanes 0 and 1 of a write are used.
+   * - 0x300 + 4 i
+     - ``RAMP_FAIL[i]``
+     - RO
+     - 0
+     - sticky ramp-check fail bits of lanes 32 i to 32 i + 31
+   * - 0x400 + 4 c
+     - ``RAMP_ERRORS[c]``
+     - RO
+     - 0
+     - ramp-check error count of lane c in 15:0
+
+Registers exist for c < ``NUM_CHANNELS`` only. Every other offset in 0x00000 to 0x0FFFF
+is unmapped.
+
+.. list-table:: CTRL fields
+   :header-rows: 1
+   :widths: 10 20 10 60
+
+   * - Bit
+     - Field
+     - Access
+     - Meaning
+   * - 0
+     - ``FREEZE``
+     - RW
+     - freeze request, a level. Clearing it resumes admission.
+   * - 1
+     - ``COMMIT``
+     - W1S
+     - commit request. Reads as zero.
+   * - 2
+     - ``SELFTEST``
+     - reserved
+     - self-test request. The self-test unit is not built. Reads as zero, writes ignored.
+   * - 3
+     - ``TEST_PATTERN``
+     - RW
+     - ramp test-pattern check enable (``test_pattern_en`` of the ingest)
+
+.. list-table:: STATUS fields
+   :header-rows: 1
+   :widths: 10 20 10 60
+
+   * - Bit
+     - Field
+     - Access
+     - Meaning
+   * - 0
+     - ``FROZEN``
+     - RO
+     - the freeze has completed
+   * - 1
+     - ``SHADOW_BUSY``
+     - RO
+     - a line of the shadow bank is still in flight
+   * - 2
+     - ``COMMIT_PENDING``
+     - RO
+     - a commit request waits for the shadow or its CRC check runs
+   * - 3
+     - ``COMMIT_ARMED``
+     - RO
+     - the check matched, the swap waits for a fire or an idle sequencer
+   * - 4
+     - ``BANK_VALID``
+     - RO
+     - a good commit has happened since reset
+   * - 5
+     - ``ACTIVE_BANK``
+     - RO
+     - physical bank used by new lines (0: ``BANK_0``, 1: ``BANK_1``)
+   * - 6
+     - ``STROBE_ERR``
+     - W1C
+     - sticky, set by every strobe error
+   * - 7
+     - ``FREEZING``
+     - RO
+     - a freeze has been requested and lines are still draining
+
+.. list-table:: Interrupt bits (IRQ_RAW, IRQ_ENABLE, IRQ_STATUS)
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``LINE_DROP``
+     - a fire is refused while running (the line is dropped)
+   * - 1
+     - ``OVERRUN``
+     - the packer reports a line cut by an output overrun
+   * - 2
+     - ``CRC_FAIL``
+     - a commit check ends with a mismatch
+   * - 3
+     - ``COMMIT_ABORT``
+     - a shadow write completes while a commit is checking or armed
+   * - 4
+     - ``COMMIT_DONE``
+     - the banks swap
+   * - 5
+     - ``FROZEN``
+     - the freeze completes
+   * - 6
+     - ``STROBE_ERR``
+     - a strobe error is detected
+   * - 7
+     - ``RAMP_FAIL``
+     - a lane's ramp fail bit rises
+   * - 8
+     - ``TRACKING_FAULT``
+     - the front end reports a line with a tracking fault
+
+``irq_o`` is a register, high one cycle after any bit of ``IRQ_RAW`` AND ``IRQ_ENABLE``
+is set, and low one cycle after none is.
+
+Transfers
+~~~~~~~~~
+
+Every transfer has wait states, so ``pready_o`` is a register output.
+
+* A register access takes two access cycles (``psel_i`` and ``penable_i`` high): one with
+  ``pready_o`` low, then one with ``pready_o`` high.
+* A shadow access takes three access cycles: two with ``pready_o`` low, then one with
+  ``pready_o`` high.
+* A refused access takes the same number of cycles as an accepted one, ends with
+  ``pslverr_o`` high, changes nothing and reads as zero.
+
+Read data is sampled in the first access cycle. A write takes effect at the clock edge
+that ends its last access cycle (the cycle with ``pready_o`` high), which is the cycle in
+which it "completes". ``pready_o`` is low in reset and in the first cycle after it.
+
+PSLVERR is returned for:
+
+* an unmapped address (control or shadow region, or 0x20000 and above);
+* a write to an RO register;
+* any shadow access (read or write) while ``SHADOW_BUSY`` is set, because the old bank's
+  filter spectra are still being read by the lines in flight.
+
+The shadow map follows the bank image above. Word offsets 0x1000 + ``NUM_CHANNELS`` to
+0x107F, 0x1110 to 0x13FF and 0x1800 to 0x1FFF are unmapped. Shadow writes honour
+``pstrb_i`` per byte. Shadow contents are undefined after reset.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - shadow write and commit swap
+     - A shadow write that completes while a commit is checking or armed aborts it
+       (``COMMIT_ABORT``), also in a cycle where the swap would otherwise happen, so a
+       write completing in the swap cycle counts as before the swap. A swap never happens
+       while a shadow access is in its first two access cycles. A refused shadow write
+       does not abort.
+   * - shadow read and CRC check
+     - The read is served first. The check reads the shadow in the cycles the host
+       leaves free, so each read lengthens the check by at most one cycle. Reads never
+       abort a commit.
+   * - commit request and a pending commit
+     - A request while a commit waits, checks or is armed is ignored.
+   * - commit request and busy shadow
+     - The request waits (``COMMIT_PENDING``) until ``SHADOW_BUSY`` clears, then the check
+       starts.
+   * - ``CRC_EXPECTED`` write and check
+     - The comparison uses the value held when the check ends.
+   * - fire and commit
+     - An armed commit swaps in the cycle of the next fire that finds the sequencer idle,
+       and that fire is admitted against the new bank and generation. With no line in
+       flight and no fire being evaluated, an armed commit swaps in its first armed cycle.
+       A fire that arrives while an earlier fire is evaluated neither swaps nor is
+       admitted.
+   * - fire and freeze
+     - Rule 1 of the admission is evaluated in the fire cycle. A fire accepted for
+       evaluation before ``FREEZE`` is set can still be admitted, and the drain waits for
+       it.
+   * - fire and fire
+     - A fire that arrives during the evaluation of the previous fire (the seven cycles
+       after its fire cycle) is dropped. When it and the evaluated fire are both dropped in one
+       cycle, ``LAST_DROP`` holds the later fire's index.
+   * - counter increment and clear
+     - An event in the clearing cycle is counted, so the counter restarts at the event's
+       increment. Counters saturate at 0xFFFF_FFFF.
+   * - interrupt event and W1C
+     - An event in the clearing cycle leaves the bit set. The same holds for
+       ``STATUS.STROBE_ERR``.
+   * - register read and update
+     - A read returns the value held in its first access cycle.
+   * - ``GENERATION`` read and swap
+     - A read sampled in the swap cycle returns the old generation.

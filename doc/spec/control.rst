@@ -1,0 +1,270 @@
+Control
+=======
+
+``lbf_control`` holds three units: the APB slave with its registers and counters
+(``lbf_regs``), the configuration banks with the CRC-checked commit (``lbf_cfgbank``) and
+the line sequencer (``lbf_lineseq``). The register map, the transfer timing and the
+outcome of requests that meet are in :doc:`../interface`. This note gives the behaviour
+behind them.
+
+Configuration banks
+-------------------
+
+Every banked table has two physical copies, ``BANK_0`` and ``BANK_1``. After reset the
+active bank is ``BANK_0``, the shadow is ``BANK_1``, both are invalid and the generation
+is 0. A descriptor's ``bank`` field names the physical bank its line uses, and the table
+ports (``elem_o``, ``apod_o``, ``gain_o``, ``bank_regs_o``) are indexed by physical bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Storage per bank
+     - Readers
+   * - scan table
+     - RAM, 1,024 rows of 128 bits (four words, entry e in rows 4 e to 4 e + 3)
+     - line sequencer, four rows per fire
+   * - element table, apodization window, gain table, bank registers
+     - registers
+     - front end and back end, all entries in parallel
+   * - filter spectra
+     - 2 RAMs (one per lane), 128 rows of 128 bits, bin k of the lane in row k with
+       partition p in bits 32 p + 31 : 32 p
+     - spectral filter, both lanes every cycle
+
+The spectral filter requests a bin k on one FFT lane (``coef_req_bin_i``, 0 to 127) and a
+physical bank. Lane 0 returns bin k and lane 1 bin k + 128 of every partition. The set
+appears on ``coef_o[lane][partition]`` exactly ``COEF_LAT`` = 2 cycles after the request
+cycle and holds until the next request's data replaces it.
+
+Shadow access
+~~~~~~~~~~~~~
+
+A shadow access is a read-modify-write of the 128-bit row that holds the word (four
+consecutive words, or one bin of four partitions for the spectra). The row is
+read in the first access cycle, the word is extracted or merged with the strobed bytes in
+the second, and a write lands in the third, the cycle with ``pready_o`` high. The host has
+priority over the CRC engine on every RAM port.
+
+Commit
+~~~~~~
+
+We keep the commit in one small state machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Left when
+     - Next
+   * - idle
+     - commit request
+     - wait if the shadow is busy, else check
+   * - wait
+     - the shadow is no longer busy
+     - check
+   * - check
+     - CRC done and equal to ``CRC_EXPECTED``
+     - armed
+   * - check
+     - CRC done and different (``CRC_FAIL``)
+     - idle
+   * - check, armed
+     - a shadow write completes (``COMMIT_ABORT``)
+     - idle
+   * - armed
+     - swap (``COMMIT_DONE``)
+     - idle
+
+The CRC engine reads the scan table and the register tables (the prefix) row by row in
+the order of the bank image's CRC definition, one 128-bit row per cycle. A row holds four
+consecutive words and the CRC takes them word 0 first, each word least significant bit
+first (the reflected CRC-32 over bytes sent least significant byte first). The prefix has
+R = 1,060 + ``NUM_CHANNELS`` / 4 rows (1,092 at 128 channels).
+
+The spectra cannot be read in word order at 128 bits per cycle, because a spectrum row
+holds four partitions. We split them into eight segments of 128 words (partition p,
+lane l), in the CRC order p0 l0, p0 l1, p1 l0 and so on. While the prefix is read, both
+lane RAMs are read bin by bin and each segment's CRC is taken from a zero state, 32 bits
+per cycle, in 128 cycles. After the prefix the running CRC is shifted over each segment
+in turn by 32 rows of zeros, and the segment's CRC is added to it (exclusive or) with the
+last zero row. This equals the CRC over the segment's words because the CRC register is
+linear. The combination takes 256 cycles.
+
+``CRC_COMPUTED`` is written at the end of every check, matched or not, and not on an
+abort.
+
+Let X be the last access cycle of the ``CTRL`` write that requests the commit. With the
+shadow not busy, the request reaches the bank logic in X + 1, the first row is read in
+X + 2 and the last in X + R + 1, the combination runs from X + R + 4 to X + R + 259, and
+the commit is armed (or fails) in cycle X + R + 261, which is X + 1,353 at 128 channels.
+Every cycle in which a host access takes the row port before the prefix is read (the
+first access cycle of any shadow access, the last access cycle of a shadow write) delays
+this by one cycle.
+
+A swap happens in a cycle when the commit is armed, no shadow write completes, no shadow
+access is in its first two access cycles, no fire is being evaluated (E1 to E7 below), and
+either a fire arrives or no descriptor slot is valid. An idle sequencer therefore swaps in
+the first armed cycle. In the swap cycle the active bank flips, the generation increases
+by one and the banks become valid. A fire in the swap cycle is evaluated against the new
+bank and generation.
+
+The shadow is busy while any valid descriptor slot names the shadow bank. This is the
+case from a swap until the packer has finished the last line of the old bank.
+
+Line sequencer
+--------------
+
+Admission pipeline
+~~~~~~~~~~~~~~~~~~
+
+Every fire is handled in a fixed pipeline counted from its fire cycle E0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Action
+   * - E0
+     - Rule 1 is checked with the freeze request, the freeze state and the bank validity of
+       this cycle (after a swap in it). A refused fire is counted in ``FIRE_REFUSED`` and
+       ends here. Otherwise the line index, the fire period F and the bank and
+       generation active in this cycle are latched.
+   * - E1 to E4
+     - The four rows of the scan entry are read from the latched bank.
+   * - E5
+     - The last row arrives.
+   * - E6
+     - The entry is decoded (``lbf_decode_scan``), B is computed (``lbf_num_blocks``) and
+       rules 2 to 6 are checked.
+   * - E7
+     - Rule 7 is checked against the slots valid in this cycle. An admitted line is
+       written into the lowest free slot with its dead mask, and the slot status is
+       cleared.
+   * - E8
+     - ``admit_valid_o`` and ``admit_slot_o`` pulse, and the slot is visible on
+       ``slot_valid_o``, ``desc_o`` and ``dead_mask_o``.
+
+A fire in E1 to E7 of an earlier fire is dropped at once (counted in ``FIRE_DROPPED`` when
+rule 1 holds, otherwise in ``FIRE_REFUSED``). It never changes the evaluated line. A swap
+is held from E1 to E7, so the entry and the descriptor always come from one bank.
+
+The rules are those of the specification's admission section. F_prev, L_prev, N_prev and
+B_prev belong to the last admitted line. We compute the interval F - F_prev modulo 2^32
+and treat the previous line as absent when no line has been admitted since reset or when
+at least 16,383 periods have passed since the last admission, so rules 4 to 6 hold then.
+
+Every drop pulses ``refuse_drop_o`` for one cycle in the cycle after the drop, sets
+``LINE_DROP`` and updates ``LAST_DROP``. When an E7 drop and an E0 drop meet in one cycle, the second pulse
+follows in the next cycle.
+
+Slots and status
+~~~~~~~~~~~~~~~~
+
+A slot is freed in the cycle after ``line_done_valid_i`` names it. ``fe_status_valid_i``
+writes ``fe_status_i`` into the named slot's status. ``MASKED_TAPS`` adds its masked-tap
+count, and a set ``trk_fault`` increments ``TRACKING_FAULTS`` and raises
+``TRACKING_FAULT``. ``overrun_drop_i`` increments ``LINES_DROPPED`` and raises
+``OVERRUN``.
+
+Freeze
+~~~~~~
+
+``FREEZE`` moves the sequencer from running to draining. It becomes frozen, sets
+``FROZEN`` and raises its interrupt once no slot is valid, no fire is evaluated and
+``packer_idle_i`` is high. Clearing ``FREEZE`` in either state returns it to running at
+once. An armed commit swaps while frozen, because no line is in flight.
+
+Reconfiguration latency
+~~~~~~~~~~~~~~~~~~~~~~~
+
+PRI_MIN (1,280 periods, 2,560 cycles) keeps a full-bank commit within two line boundaries
+even when it is requested right after a swap at fire F_k.
+
+* The shadow stays busy until line k - 1 leaves the packer. Its last block of stream B
+  enters the forward FFT at most L_MAX + 66 periods after F_k, because F_k - F_(k-1) is
+  at least 128 B_(k-1). The forward FFT, the filter, the pair reorder, the inverse FFT, the
+  output reorder, the back end and the packer add about 520 periods, so the shadow is free
+  by about F_k + 1,300.
+* The check then takes R + 261 = 1,353 cycles, under 680 periods.
+* The commit is armed by about F_k + 1,980, before F_k + 2 PRI_MIN = F_k + 2,560, which is
+  the earliest second line boundary after the request. The swap takes place at that fire.
+
+The slot of a line is freed when its trailer enters the output FIFO, so a stalling sink
+does not lengthen the busy time. Host reads of the shadow during the check lengthen it
+by at most one cycle each. The unit test ``control_latency`` runs this case with lines that
+alternate between B = 10 at L = 464 and B = 6 at L = 719, fired exactly PRI_MIN apart,
+and a packer that frees each line L_MAX + 128 B + 586 periods after its fire.
+
+Counters and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Counters are 32 bits and saturate. Each interrupt source sets its ``IRQ_RAW`` bit in the
+cycle after the event. ``RAMP_FAIL`` is raised by any ramp fail bit rising, and
+``STROBE_ERR`` by every ``strobe_error_i`` pulse.
+
+Reset
+-----
+
+Reset returns every register to the value in the register map, empties the slots,
+invalidates both banks, sets the generation to 0 and the active bank to ``BANK_0`` and
+drops a commit in any state. Table contents are not reset. ``pready_o`` is low during
+reset and in the first cycle after it, and a fire in the first cycle after reset is
+refused because no bank is valid.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/control``) drives ``lbf_control`` with an APB master, a
+fire driver, a packer stand-in that frees each line after a set latency and a filter
+stand-in that reads coefficients. Expected CRCs come from a byte-wise model in the
+testbench, which is itself checked against ``zlib.crc32`` on an image written by
+``make_image.py``. Descriptors are checked against the image of their generation at
+every admission.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``control_apb``
+     - reset values, read and write, strobes, every PSLVERR case, stored shadow bits,
+       W1C and counter clear against a same-cycle event, ramp and strobe inputs, an
+       access and a fire in the first cycle after reset
+   * - ``control_commit``, ``control_commit_128``
+     - idle swap within 1,500 cycles, swap at the next fire with lines in flight, table
+       ports, coefficient latency, line status and counters
+   * - ``control_crc_fail``
+     - mismatch keeps the old bank, retry after a mismatch
+   * - ``control_abort``
+     - shadow write while checking and while armed, shadow reads during the check
+   * - ``control_busy``
+     - refused shadow accesses and a waiting request while old-bank lines are in flight
+   * - ``control_admission``
+     - every admission rule alone and at its boundary, a fire during evaluation, two
+       drops in one cycle, no free slot, a fire while freezing
+   * - ``control_freeze``
+     - drain, the wait for ``packer_idle_i``, a commit while frozen, a withdrawn freeze
+   * - ``control_reset``
+     - reset during a shadow write, a check and a line, then a read and a fire in the
+       first cycle after it
+   * - ``control_swap_race``, ``control_swap_race_128``
+     - a fire in each cycle from ten before to four after the arming cycle, with and
+       without a line in flight, and a shadow write completing in, before, at the start
+       of and after the fire cycle
+   * - ``control_latency``
+     - a commit requested right after a swap at PRI_MIN takes effect by the second fire
+   * - ``control_zlib``, ``control_zlib_128``
+     - the CRC of a random image against ``zlib.crc32``
+   * - ``control_random``
+     - random legal and illegal entries fired near the rule thresholds against a
+       reference of the admission rules, with good and bad commits in between
+
+``dv/unit/control/formal/control.sby`` proves by k-induction, at 8 channels and with the
+RAM contents left free, that the scan entry is always read from the active bank during an
+evaluation, that the active bank follows the generation parity, that every valid slot's
+bank matches its generation, that a valid descriptor never changes, that no swap happens
+during an evaluation and that a shadow access never targets a bank with lines in flight.
+It runs from its own folder with ``sby -f control.sby`` and takes under a minute. The
+same properties are concurrent assertions in the simulations. The proof does not cover
+the CRC value or the arming time, which the simulations check.
