@@ -6,7 +6,7 @@ FILELIST := rtl/lbf.f
 VLT      := rtl/lint/verilator.vlt
 SIZES    := 128 16
 
-.PHONY: all lint elab test mutants clean
+.PHONY: all lint elab test formal mutants clean
 
 all: lint elab test
 
@@ -27,6 +27,10 @@ elab:
 
 test:
 	python3 dv/run.py
+
+formal:
+	@mkdir -p build/formal
+	cd dv/unit/control/formal && sby -f -d $(CURDIR)/build/formal/control control.sby
 
 mutants:
 	python3 dv/mutants/mutants.py run
