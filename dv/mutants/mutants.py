@@ -114,6 +114,10 @@ def run_one(row):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    lint = subprocess.run(["slang", "-q", "-f", "rtl/lbf.f", "--top", "lbf_top", "-G", "NUM_CHANNELS=16"],
+                          cwd=work, capture_output=True, text=True)
+    if lint.returncode != 0:
+        return row["id"], "does not build"
     proc = subprocess.run([sys.executable, "dv/run.py", "--jobs", "1", row["test"]], cwd=work,
                           capture_output=True, text=True)
     log = proc.stdout
