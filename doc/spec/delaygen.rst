@@ -181,7 +181,8 @@ the second difference of q differs from that of f by less than 2. It is therefor
 so sqrt(S) >= 4 samples is enough. For elements on the line of the origins (linear and
 phased arrays) or behind it (convex arrays) and steering up to 45 degrees,
 sqrt(S) >= r cos 45 degrees, so we need r0 >= 4 sqrt(2) = 5.66 samples.
-``START_DEPTH`` must therefore be at least 6 samples (code 12).
+The tracker alone therefore needs ``START_DEPTH`` of at least 6 samples (code 12). The
+aperture unit needs 16 samples (code 32), so that is the product minimum.
 
 Below that depth a channel-beam whose delay bends too fast near the surface can step
 outside the candidates. It is then faulted and muted for the rest of the line. It is never
@@ -324,7 +325,8 @@ direction m = i, so the line's reads fit when
 
 over the active channel-beams. We take a 45-degree steered linear frame across a 38 mm,
 128-element aperture at 1,540 m/s and 32 MSa/s (pitch 6.17 samples, aperture 790 samples),
-t0 = 0, r0 = 8 samples, N = 8,192 and an aperture of f-number 1. The frame steers towards
+t0 = 0, r0 = 8 samples (the tracker's bound, below the product minimum of 16, which moves
+the limits by a few periods only), N = 8,192 and an aperture of f-number 1. The frame steers towards
 the far end of the array, so the first line (origin at the near end) looks across the
 array and the last line (origin at the far end) looks away from it.
 
