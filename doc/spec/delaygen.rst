@@ -325,8 +325,8 @@ direction m = i, so the line's reads fit when
 
 over the active channel-beams. We take a 45-degree steered linear frame across a 38 mm,
 128-element aperture at 1,540 m/s and 32 MSa/s (pitch 6.17 samples, aperture 790 samples),
-t0 = 0, r0 = 8 samples (the tracker's bound, below the product minimum of 16, which moves
-the limits by a few periods only), N = 8,192 and an aperture of f-number 1. The frame steers towards
+t0 = 0, r0 = 8 samples (below the product minimum of 16 samples, and the table has not been
+redone at 16), N = 8,192 and an aperture of f-number 1. The frame steers towards
 the far end of the array, so the first line (origin at the near end) looks across the
 array and the last line (origin at the far end) looks away from it.
 
