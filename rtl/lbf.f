@@ -5,7 +5,9 @@ rtl/lbf_sram_1p.sv
 rtl/lbf_sram_2p.sv
 rtl/lbf_ingest.sv
 rtl/lbf_chbuf.sv
+rtl/lbf_delaygen_pkg.sv
 rtl/lbf_delaygen.sv
+rtl/lbf_apod_pkg.sv
 rtl/lbf_apod.sv
 rtl/lbf_bfsum.sv
 rtl/lbf_ols_framer.sv
@@ -14,5 +16,35 @@ rtl/lbf_pair_reorder.sv
 rtl/lbf_specfilt.sv
 rtl/lbf_ddc.sv
 rtl/lbf_packer.sv
+rtl/lbf_control_pkg.sv
+rtl/lbf_crc32.sv
+rtl/lbf_control_crc.sv
+rtl/lbf_regs.sv
+rtl/lbf_cfgbank.sv
+rtl/lbf_lineseq.sv
 rtl/lbf_control.sv
+rtl/lbf_packer_fifo.sv
+rtl/lbf_chbuf_window.sv
+rtl/lbf_chbuf_group.sv
+rtl/lbf_fft_twiddle_pkg.sv
+rtl/lbf_fft_delay.sv
+rtl/lbf_fft_shuffle.sv
+rtl/lbf_fft_rotator.sv
+rtl/lbf_fft_stage.sv
+rtl/lbf_dg_isqrt.sv
+rtl/lbf_dg_init.sv
+rtl/lbf_dg_tracker.sv
+rtl/lbf_dg_base.sv
+rtl/lbf_specfilt_fir.sv
+rtl/lbf_ols_input.sv
+rtl/lbf_ols_output.sv
+rtl/lbf_interp_coef_pkg.sv
+rtl/lbf_bfsum_lane.sv
+rtl/lbf_bfsum_tree.sv
+rtl/lbf_ddc_table_pkg.sv
+rtl/lbf_ddc_nco.sv
+rtl/lbf_ddc_mix.sv
+rtl/lbf_ddc_halfband.sv
+rtl/lbf_apod_init.sv
+rtl/lbf_apod_pair.sv
 rtl/lbf_top.sv
