@@ -1,0 +1,487 @@
+// Top-level testbench of lbf_top, driven by a command script.
+module lbf_tb_top
+  import lbf_pkg::*;
+#(
+    parameter int unsigned NUM_CHANNELS = 16
+);
+
+  localparam int unsigned ROW_W = NUM_CHANNELS * ADC_W;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+  longint unsigned max_cycles;
+  longint unsigned release_cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #8 clk = ~clk;
+  end
+
+  // DUT PORTS
+  logic adc_valid;
+  logic [ADC_W-1:0] adc_data[NUM_CHANNELS];
+  logic tx_fire;
+  logic [LINE_INDEX_W-1:0] tx_line;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+  logic [AXIS_W-1:0] tdata;
+  logic tvalid;
+  logic tready;
+  logic tlast;
+  logic tuser;
+  logic cas_valid_in;
+  logic cas_first_in;
+  logic [CAS_TAG_W-1:0] cas_tag_in;
+  logic [NUM_BEAMS-1:0][SUM_W-1:0] cas_sum_in;
+  logic cas_valid_out;
+  logic cas_first_out;
+  logic [CAS_TAG_W-1:0] cas_tag_out;
+  logic [NUM_BEAMS-1:0][SUM_W-1:0] cas_sum_out;
+  logic irq;
+  logic post_en;
+
+  lbf_top #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .adc_valid_i    (adc_valid),
+      .adc_data_i     (adc_data),
+      .tx_fire_i      (tx_fire),
+      .tx_line_i      (tx_line),
+      .paddr_i        (paddr),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (pstrb),
+      .pprot_i        (pprot),
+      .pready_o       (pready),
+      .prdata_o       (prdata),
+      .pslverr_o      (pslverr),
+      .m_axis_tdata_o (tdata),
+      .m_axis_tvalid_o(tvalid),
+      .m_axis_tready_i(tready),
+      .m_axis_tlast_o (tlast),
+      .m_axis_tuser_o (tuser),
+      .cas_valid_i    (cas_valid_in),
+      .cas_first_i    (cas_first_in),
+      .cas_tag_i      (cas_tag_in),
+      .cas_sum_i      (cas_sum_in),
+      .cas_valid_o    (cas_valid_out),
+      .cas_first_o    (cas_first_out),
+      .cas_tag_o      (cas_tag_out),
+      .cas_sum_o      (cas_sum_out),
+      .irq_o          (irq),
+      .post_en_i      (post_en)
+  );
+
+  // EVENT LOG
+  int log_file;
+  int fire_file;
+  int errors;
+  logic irq_q;
+
+  // TIME BASE
+  // phase_q and period_q describe the current cycle. Period 0 is the first one after time 0.
+  logic phase_q;
+  longint period_q;
+  logic strobe_next;
+  longint period_next;
+  longint origin;  // period of the first line of the adc file
+  longint dut_base;  // period 0 of the block after the last reset
+  logic dut_base_valid;
+  logic adc_announce;  // write the adc origin to fires.txt when its first line goes out
+  bit strobe_gap[longint];
+  bit strobe_double[longint];
+
+  assign strobe_next = phase_q;
+  assign period_next = period_q + 1;
+
+  // LANE DATA
+  logic [ROW_W-1:0] adc_rows[$];
+  logic [ROW_W-1:0] row_q;
+  logic ramp_load;
+  logic [ADC_W-1:0] ramp_start;
+  logic ramp_en;
+  longint ramp_error_period;
+  int ramp_error_channel;
+
+  function automatic logic [ROW_W-1:0] idle_row();
+    logic [ROW_W-1:0] row;
+    for (int c = 0; c < NUM_CHANNELS; c++) row[c*ADC_W+:ADC_W] = 12'h800;
+    return row;
+  endfunction
+
+  initial begin
+    phase_q = 1'b1;
+    period_q = -1;
+    origin = 0;
+    dut_base = 0;
+    dut_base_valid = 1'b0;
+    adc_announce = 1'b0;
+    adc_valid = 1'b0;
+    row_q = idle_row();
+    ramp_load = 1'b0;
+    ramp_start = '0;
+    ramp_en = 1'b0;
+    ramp_error_period = -1;
+    ramp_error_channel = -1;
+  end
+
+  always @(posedge clk) begin
+    longint index;
+    index = period_next - origin;
+    phase_q <= ~phase_q;
+    if (strobe_next) period_q <= period_next;
+    adc_valid <= strobe_next ? !strobe_gap.exists(period_next) : strobe_double.exists(period_q);
+    if (strobe_next) begin
+      if (adc_announce && index >= 0 && dut_base_valid) begin
+        $fdisplay(fire_file, "# adc %0d", origin - dut_base);
+        adc_announce = 1'b0;
+      end
+      if (index >= 0 && index < longint'(adc_rows.size())) row_q <= adc_rows[index];
+      else row_q <= idle_row();
+      // The first strobe the block sees only locks its phase, and period 0 follows.
+      if (!dut_base_valid && rst_n && cycle + 1 >= release_cycle + 2) begin
+        dut_base <= period_next + 1;
+        dut_base_valid <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_lane
+    lbf_adc_bfm #(
+        .CHANNEL(c)
+    ) u_adc (
+        .clk_i       (clk),
+        .strobe_i    (adc_valid),
+        .code_i      (row_q[c*ADC_W+:ADC_W]),
+        .ramp_load_i (ramp_load),
+        .ramp_start_i(ramp_start),
+        .ramp_en_i   (ramp_en),
+        .ramp_error_i(ramp_error_channel == c && period_q == ramp_error_period && phase_q == 0),
+        .data_o      (adc_data[c])
+    );
+  end
+
+  // TRANSMIT, APB, OUTPUT AND CASCADE MODELS
+  lbf_tx_bfm u_tx (
+      .clk_i        (clk),
+      .strobe_next_i(strobe_next),
+      .period_next_i(period_next),
+      .cycle_next_i (cycle + 1),
+      .tx_fire_o    (tx_fire),
+      .tx_line_o    (tx_line)
+  );
+
+  lbf_apb_master u_apb (
+      .clk_i    (clk),
+      .paddr_o  (paddr),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .pwdata_o (pwdata),
+      .pstrb_o  (pstrb),
+      .pprot_o  (pprot),
+      .pready_i (pready),
+      .prdata_i (prdata),
+      .pslverr_i(pslverr)
+  );
+
+  lbf_axis_sink u_sink (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .tdata_i (tdata),
+      .tvalid_i(tvalid),
+      .tready_o(tready),
+      .tlast_i (tlast),
+      .tuser_i (tuser)
+  );
+
+  lbf_cascade_bfm u_cascade (
+      .clk_i        (clk),
+      .strobe_next_i(strobe_next),
+      .cas_valid_o  (cas_valid_in),
+      .cas_first_o  (cas_first_in),
+      .cas_tag_o    (cas_tag_in),
+      .cas_sum_o    (cas_sum_in),
+      .cas_valid_i  (cas_valid_out),
+      .cas_first_i  (cas_first_out),
+      .cas_tag_i    (cas_tag_out),
+      .cas_sum_i    (cas_sum_out)
+  );
+
+  initial begin
+    log_file = $fopen("tb.log", "w");
+    fire_file = $fopen("fires.txt", "w");
+    errors = 0;
+    irq_q = 1'b0;
+    cycle = 0;
+    release_cycle = 0;
+  end
+
+  final begin
+    $fclose(log_file);
+    $fclose(fire_file);
+  end
+
+  function automatic void note(input string text);
+    $fdisplay(log_file, "%0d %0d: %s", cycle, period_q - origin, text);
+  endfunction
+
+  function automatic void fail(input string text);
+    errors++;
+    note({"ERROR ", text});
+    $display("ERROR at cycle %0d: %s", cycle, text);
+  endfunction
+
+  // At a rising edge, cycle is the number of the cycle that ends there.
+  always @(negedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (cycle >= max_cycles) $fatal(1, "watchdog: no end after %0d cycles", max_cycles);
+    if (rst_n && tx_fire) begin
+      note($sformatf("fire line %0d", tx_line));
+      if (cycle >= release_cycle + 2) $fdisplay(fire_file, "%0d %0d", period_q - dut_base, tx_line);
+    end
+    if (rst_n && irq !== irq_q) note($sformatf("irq %0b", irq));
+    irq_q <= irq;
+
+    // Nothing is accepted or offered in reset and in the two cycles after it.
+    if (!rst_n || cycle < release_cycle + 2) begin
+      if (pready === 1'b1) fail("pready_o high in reset or right after it");
+      if (tvalid === 1'b1) fail("m_axis_tvalid_o high in reset or right after it");
+    end
+  end
+
+  // SCRIPT COMMANDS
+  task automatic do_reset(input int unsigned cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    u_tx.clear();
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    release_cycle = cycle + 1;
+    dut_base_valid = 1'b0;
+    u_apb.start_now = 1'b1;
+    u_sink.mark("reset");
+    $fdisplay(fire_file, "# reset");
+  endtask
+
+  task automatic wait_periods(input longint periods);
+    repeat (2 * periods) @(posedge clk);
+  endtask
+
+  task automatic load_bank(input string file_name);
+    int file;
+    int count;
+    int words;
+    int unsigned offset;
+    logic [31:0] value;
+    logic error;
+    string line;
+
+    file = $fopen(file_name, "r");
+    if (file == 0) $fatal(1, "cannot open bank file %s", file_name);
+    words = 0;
+    while ($fgets(line, file) > 0) begin
+      count = $sscanf(line, "%h %h", offset, value);
+      if (count != 2) continue;
+      u_apb.write(SHADOW_BASE + APB_ADDR_W'(4 * offset), value, error);
+      if (error) fail($sformatf("bank word %h refused with PSLVERR", offset));
+      words++;
+    end
+    $fclose(file);
+    note($sformatf("bank %s loaded, %0d words", file_name, words));
+  endtask
+
+  task automatic load_adc(input string file_name);
+    int file;
+    string line;
+    logic [ROW_W-1:0] row;
+
+    file = $fopen(file_name, "r");
+    if (file == 0) $fatal(1, "cannot open adc file %s", file_name);
+    adc_rows.delete();
+    while ($fgets(line, file) > 0) begin
+      if (line.len() < 3 * NUM_CHANNELS) continue;
+      for (int c = 0; c < NUM_CHANNELS; c++)
+        row[c*ADC_W+:ADC_W] = ADC_W'(line.substr(3 * c, 3 * c + 2).atohex());
+      adc_rows.push_back(row);
+    end
+    $fclose(file);
+    origin = period_q + 2;
+    adc_announce = 1'b1;
+    note($sformatf("adc %s, %0d periods from period %0d", file_name, adc_rows.size(), origin));
+  endtask
+
+  task automatic run_script(input string file_name);
+    int file;
+    int count;
+    string line;
+    string command;
+    string text;
+    logic [31:0] a;
+    logic [31:0] b;
+    logic [31:0] c;
+    longint number;
+    longint number2;
+    logic [31:0] data;
+    logic error;
+
+    file = $fopen(file_name, "r");
+    if (file == 0) $fatal(1, "cannot open script %s", file_name);
+    while ($fgets(line, file) > 0) begin
+      command = "";
+      count = $sscanf(line, "%s", command);
+      if (count < 1 || command.len() == 0 || command.substr(0, 0) == "#") continue;
+      note(line.substr(0, line.len() - 2));
+
+      case (command)
+        "apb_write": begin
+          void'($sscanf(line, "%s %h %h", command, a, b));
+          u_apb.write(a[APB_ADDR_W-1:0], b, error);
+          if (error) fail($sformatf("write %h: unexpected PSLVERR", a));
+        end
+        "apb_read", "poll": begin
+          c = 32'hFFFF_FFFF;
+          void'($sscanf(line, "%s %h %h %h", command, a, b, c));
+          forever begin
+            u_apb.read(a[APB_ADDR_W-1:0], data, error);
+            if (error) begin
+              fail($sformatf("read %h: unexpected PSLVERR", a));
+              break;
+            end
+            if ((data & c) == (b & c)) break;
+            if (command == "apb_read") begin
+              fail($sformatf("read %h: got %h, expected %h mask %h", a, data, b, c));
+              break;
+            end
+          end
+        end
+        "apb_back_to_back": begin
+          void'($sscanf(line, "%s %d", command, number));
+          u_apb.back_to_back = (number != 0);
+        end
+        "apb_expect_error": begin
+          void'($sscanf(line, "%s %h %h", command, a, b));
+          u_apb.write(a[APB_ADDR_W-1:0], b, error);
+          if (!error) fail($sformatf("write %h: PSLVERR expected", a));
+        end
+        "load_bank": begin
+          void'($sscanf(line, "%s %s", command, text));
+          load_bank(text);
+        end
+        "adc": begin
+          void'($sscanf(line, "%s %s", command, text));
+          load_adc(text);
+        end
+        "fire": begin
+          void'($sscanf(line, "%s %d %d", command, number, number2));
+          if (origin + number <= period_q) fail($sformatf("fire at period %0d is in the past", number));
+          u_tx.schedule(origin + number, LINE_INDEX_W'(number2));
+        end
+        "fire_after": begin
+          void'($sscanf(line, "%s %d %d", command, number, number2));
+          if (number < 1) $fatal(1, "fire_after needs at least one cycle");
+          u_tx.schedule_cycle(cycle + 1 + longint'(number), LINE_INDEX_W'(number2));
+        end
+        "sink": begin
+          void'($sscanf(line, "%s %d %d", command, number, number2));
+          u_sink.configure(int'(number), int'(number2));
+        end
+        "wait": begin
+          void'($sscanf(line, "%s %d", command, number));
+          wait_periods(number);
+        end
+        "wait_until": begin
+          void'($sscanf(line, "%s %d", command, number));
+          while (!(strobe_next && period_next >= origin + number)) @(posedge clk);
+          @(posedge clk);
+        end
+        "wait_cycles": begin
+          void'($sscanf(line, "%s %d", command, number));
+          repeat (number) @(posedge clk);
+        end
+        "wait_irq": begin
+          while (irq !== 1'b1) @(posedge clk);
+        end
+        "wait_packets": begin
+          void'($sscanf(line, "%s %d", command, number));
+          while (u_sink.packets < longint'(number)) @(posedge clk);
+        end
+        "reset": begin
+          void'($sscanf(line, "%s %d", command, number));
+          do_reset(int'(number));
+        end
+        "ramp": begin
+          void'($sscanf(line, "%s %h", command, a));
+          @(posedge clk);
+          ramp_start <= a[ADC_W-1:0];
+          ramp_load <= 1'b1;
+          ramp_en <= 1'b1;
+          @(posedge clk);
+          ramp_load <= 1'b0;
+        end
+        "ramp_off": ramp_en = 1'b0;
+        "ramp_error": begin
+          void'($sscanf(line, "%s %d %d", command, number, number2));
+          ramp_error_channel = int'(number);
+          ramp_error_period = origin + number2;
+        end
+        "strobe_gap": begin
+          void'($sscanf(line, "%s %d", command, number));
+          strobe_gap[origin+number] = 1'b1;
+        end
+        "strobe_double": begin
+          void'($sscanf(line, "%s %d", command, number));
+          strobe_double[origin+number] = 1'b1;
+        end
+        "cascade_line": begin
+          void'($sscanf(line, "%s %h %d %h", command, a, number, b));
+          u_cascade.send_line(a[CAS_TAG_W-1:0], int'(number), b[SUM_W-1:0]);
+        end
+        "end": break;
+        default: $fatal(1, "unknown script command '%s'", command);
+      endcase
+    end
+    $fclose(file);
+  endtask
+
+  // MAIN
+  initial begin
+    string script;
+
+    rst_n = 1'b0;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4_000_000;
+    if (!$value$plusargs("post_en=%b", post_en)) post_en = 1'b0;
+    if (!$value$plusargs("script=%s", script)) $fatal(1, "no +script=FILE");
+
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    release_cycle = cycle + 1;
+
+    run_script(script);
+
+    errors += u_sink.errors;
+    $display("sink: %0d packets, %0d beats, ready low in %0d of %0d cycles (%.1f%%)",
+             u_sink.packets, u_sink.beats, u_sink.stall_cycles, u_sink.cycles,
+             100.0 * real'(u_sink.stall_cycles) / real'(u_sink.cycles));
+    $display("fires issued: %0d, cycles: %0d", u_tx.fires, cycle);
+    if (errors != 0) $fatal(1, "%0d check(s) failed", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,73 @@
+import numpy as np
+
+import toplib as t
+
+CHANNELS = 16
+ENTRIES = [  # samples, decimation code, partitions, discard
+    (1024, 1, 4, 511),
+    (1024, 3, 1, 0),
+    (512, 2, 2, 200),
+    (1024, 1, 4, 300),
+]
+ORDER = [0, 1, 0, 1, 2, 3, 1, 2]
+
+
+def taps():
+    n = np.arange(512)
+    chirp = np.sin(2 * np.pi * (0.1 * n + 0.1 * n * n / 1024)) * np.hanning(512)
+    return chirp[::-1] * 1.5 / np.abs(np.fft.fft(chirp, 512)).max()
+
+
+def schedule(bank):
+    """Each fire at the earliest legal period after the previous one, plus a margin."""
+    fires = []
+    period = 100
+    previous = None
+    for line in ORDER:
+        entry = bank.entry(line)
+        if previous is not None:
+            blocks = t.backend.num_blocks(previous["num_samples"], previous["discard"])
+            gap = max(t.PRI_MIN, 128 * blocks,
+                      previous["num_samples"] + 256 + previous["latency"] - entry["latency"])
+            period += gap + 20
+        fires.append((period, line))
+        previous = entry
+    return fires
+
+
+def prepare(work):
+    bank = t.scan_bank(CHANNELS, num_lines=4, num_samples=1024, taps=taps(), partitions=4,
+                       nco_step=12288)
+    for line, (samples, decimation, partitions, discard) in enumerate(ENTRIES):
+        words = bank.scan[line]
+        words[0] = samples | (decimation << 14) | ((partitions - 1) << 16) | (discard << 18)
+    fires = schedule(bank)
+    codes = t.random_adc(fires[-1][0] + 2500, CHANNELS, seed=51, spread=1200)
+    bank.output_shift = t.fit_output_shift(bank, codes, fires[:5])
+    bank.write(work / "bank_a.txt")
+    t.phantom.write_adc(work / "adc.txt", codes)
+
+    s = t.Script()
+    s("load_bank bank_a.txt")
+    s.commit(bank.crc(), 1)
+    s("sink 60 14")
+    s("adc adc.txt")
+    for period, line in fires:
+        s.fire(period, line)
+    s(f"wait_packets {len(fires)}")
+    s.reg_read(t.FIRE_DROPPED, 0)
+    s.reg_read(t.LINES_DROPPED, 0)
+    s.write(work / "script.txt")
+    t.save_expect(work, num_channels=CHANNELS, adc="adc.txt", banks={"1": "bank_a.txt"},
+                  lines=[dict(period=p, line=l, generation=1, dropped_before=0)
+                         for p, l in fires])
+
+
+def check(work):
+    checker = t.Checker(work)
+    checker.check_lines()
+    return checker.finish()
+
+
+if __name__ == "__main__":
+    raise SystemExit(t.main(prepare, check))
