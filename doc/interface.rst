@@ -569,7 +569,8 @@ Every transfer has wait states, so ``pready_o`` is a register output.
 
 Read data is sampled in the first access cycle. A write takes effect at the clock edge
 that ends its last access cycle (the cycle with ``pready_o`` high), which is the cycle in
-which it "completes". ``pready_o`` is low in reset and in the first cycle after it.
+which it "completes". ``pready_o`` is low in reset and in the first two cycles after
+``rst_ni`` rises, while the reset synchronizer releases the block.
 
 PSLVERR is returned for:
 

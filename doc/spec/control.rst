@@ -208,8 +208,8 @@ Reset
 
 Reset returns every register to the value in the register map, empties the slots,
 invalidates both banks, sets the generation to 0 and the active bank to ``BANK_0`` and
-drops a commit in any state. Table contents are not reset. ``pready_o`` is low during
-reset and in the first cycle after it, and a fire in the first cycle after reset is
+drops a commit in any state. Table contents are not reset. ``pready_o`` is low while
+``lbf_control`` is in reset and in the first cycle after its own reset ends, and a fire in the first cycle after reset is
 refused because no bank is valid.
 
 Verification
