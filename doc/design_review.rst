@@ -4,7 +4,8 @@ Design review
 The plan was read by reviewers who had no part in it, with only the requirements and the
 plan in hand, and later by a second reading of the plan. Each row is a case they showed to
 fail, the fix taken into the plan or the specification, and the test or run that covers it
-today. "None yet" means that no test in ``dv/tests.txt`` exercises the case at present.
+today. "None yet" means that no test in ``dv/tests.txt`` exercises the case at present. The
+tests named here pass in ``make test``, and ``make formal`` runs the commit proof.
 
 .. list-table::
    :header-rows: 1
@@ -21,28 +22,28 @@ today. "None yet" means that no test in ``dv/tests.txt`` exercises the case at p
        wrong.
      - high
      - A 128-word pair-reorder buffer between the spectral filter and the inverse FFT.
-     - none yet
+     - ``fft_unit`` (forward, pair reorder, inverse), ``pulse_chain``, ``top_unit_spectrum``
    * - R2
      - The two FFT lanes carry bins k and k + 128, of equal parity, so a delay line split
        by parity needs two accesses per cycle on one single-port memory, and the
        coefficient store delivered an eighth of the bandwidth needed.
      - high
-     - Delay line and coefficients split by bin bit 7, one coefficient memory per lane and
-       partition per bank.
-     - none yet
+     - Delay line and coefficients split by bin bit 7. Each lane and bank has one
+       coefficient memory with the four partitions side by side, 128 bits a word.
+     - ``specfilt_unit`` (four partitions, two bins every cycle), ``pulse_chain`` (512 taps), ``top_throughput_128``
    * - R3
      - Cascade lines paired by arrival order only: one missing partner line shifts the
        pairing for good, and chips that commit on different fires mix generations.
      - high
      - A tag of line index and low generation bits with the first sample. Older tags are
        dropped, a generation mismatch counts as a late partner.
-     - none yet (cascade not built)
+     - none yet: the cascade partner path is not built
    * - R4
      - Waiting for a late partner changes the line latency, and at the 68-slot PRI the lag
        never recovers, so half-buffers are overwritten before they are read.
      - high
      - Fixed cascade latency K, partner sums wait in a FIFO.
-     - none yet (cascade not built)
+     - none yet: the cascade partner path is not built
    * - R5
      - Fires refused while frozen or in self-test each produced a packet and an interrupt,
        so a frozen block never went quiet and the self-test signature took in outside
@@ -51,7 +52,7 @@ today. "None yet" means that no test in ``dv/tests.txt`` exercises the case at p
      - Refusals while frozen, in self-test or without a valid bank are only counted.
        Refusals while running are counted, kept, raise an interrupt and show in the next
        header. No packet for a refused line.
-     - none yet
+     - ``control_admission``, ``control_freeze``, ``top_freeze_firing``, ``top_early_fire``
    * - R6
      - A 45-degree steered linear frame needs about 490 periods of first-output latency
        for some lines and about 700 for others, and no fixed latency keeps both inside the
@@ -59,26 +60,26 @@ today. "None yet" means that no test in ``dv/tests.txt`` exercises the case at p
      - medium
      - Per-line latency L and transmit offset t0 in the scan entry, block grid anchored at
        fire + L_MAX, two spare half-buffers per stream in the framer.
-     - none yet
+     - ``dg_unit128``, ``fe_frame45_128`` (first and last lines at L from the scan entry)
    * - R7
      - The line initializer gave the start delay but not the start step, and one root per
        cycle overran the gap at the target PRI.
      - medium
      - Four pipelined roots, two channel-beams per cycle, 256 cycles for 512
        channel-beams.
-     - none yet
+     - ``dg_unit16``, ``dg_unit128``, ``fe_delay_linear128`` and the other delay-accuracy tests from sample 0, ``fe_back_to_back``
    * - R8
      - The self-test wrote and committed the host's shadow bank and changed the generation.
      - medium
      - A built-in third bank of constants, selected by the descriptor, used only after the
        slots drain.
-     - none yet (self-test not built)
+     - none yet: the self-test is not built
    * - R9
      - An overrun near the end of a line left the FIFO full of the dropped line's beats,
        so the next line was lost too.
      - medium
      - The unsent beats of the cut line are removed by moving the write pointer back.
-     - none yet
+     - ``packer_overrun``, ``packer_overrun_reseed``, ``top_overrun``
    * - R10
      - A CRC at 32 bits per cycle takes 5,600 cycles, so a full-bank commit missed the
        second line boundary at short lines, and a commit right after a swap read a bank
@@ -86,41 +87,41 @@ today. "None yet" means that no test in ``dv/tests.txt`` exercises the case at p
      - medium
      - CRC at 128 bits per cycle, PRI_MIN in the specification, a commit request waits
        while the shadow is busy.
-     - none yet
+     - ``control_latency``, ``control_busy``, ``top_commit_after_swap``, ``top_commit_target_128``
    * - R11
      - The 16-channel build is far over the 40,000 cells that the layout flow takes whole.
      - medium
      - The layout runs unit by unit from one configuration.
-     - none yet (layout flow not set up)
+     - none yet: the layout flow is not set up
    * - R12
      - The window base from the beams' mean muted beam sets that fit one window.
      - low
      - Base floor((min + max) / 2) - 2 and a stated 4-sample beam-spread limit.
-     - none yet
+     - ``dg_unit16`` (beam spread wider than the window), ``fe_window_mask``
    * - R13
      - Full 64-to-1 weight muxes for 256 ports cost about 190k cells.
      - low
      - A cheaper exact lookup structure, its cell count reported.
-     - none yet
+     - not met: the lookup is one 64-to-1 mux per channel-beam pair (known issue), cell count in the aperture section
    * - R14
      - The decimator flushed between lines, which does not fit a one-sample gap.
      - low
      - Taps of the adjacent line are masked, each line is filtered as if zero-padded.
-     - none yet
+     - ``ddc_lines`` (one-sample gap, decimation 8 then 2), ``backend_order``
    * - S1
      - At a full-rate boundary with different D or decimation, the next line's beams 0
        and 1 reached the packer before the last line's beams 2 and 3.
      - high
      - The framer releases the four beams of a sample together, and every decimation has
        the same latency, so lines leave the back end in order.
-     - none yet
+     - ``backend_order`` (D 511 then 0, decimation 8 then 2, at the shortest intervals)
    * - S2
      - An overrun after the first header beat was offered left a lone header beat on the
        bus and corrupted the next packet.
      - high
      - Once a header beat is offered, the header stays whole and a dropped trailer closes
        the packet.
-     - none yet
+     - ``packer_overrun`` (header offered to a stopped sink, then the FIFO fills), ``top_overrun``
    * - S3
      - The block grid ignored the cascade latency K, so a large K let the FFT read a
        half-buffer before it was written, and changing K between lines made slots
@@ -128,14 +129,14 @@ today. "None yet" means that no test in ``dv/tests.txt`` exercises the case at p
      - medium
      - K is unbanked, changes only with no line in flight, and the grid is anchored at
        fire + L_MAX + K.
-     - none yet (cascade not built, K is zero)
+     - none yet: the cascade partner path is not built and K reads as zero
    * - S4
      - A swap or abort between the scan-table read and admission gave a line the entry of
        one bank and the generation of the other.
      - high
      - The bank is chosen in the fire cycle for both the entry and the descriptor, and a
        swap waits until that fire is accepted or refused.
-     - none yet
+     - ``control_swap_race`` (fires around the arming cycle, shadow writes around the fire), ``make formal``
    * - S5
      - A requested self-test failed on a good chip because its signature took in live
        offsets, the dead mask, the generation and the dropped count, and it used up the
@@ -143,11 +144,11 @@ today. "None yet" means that no test in ``dv/tests.txt`` exercises the case at p
      - medium
      - The test line uses zero offsets, an empty mask and fixed header fields, and leaves
        the real dropped count alone.
-     - none yet (self-test not built)
+     - none yet: the self-test is not built
    * - S6
      - With short lines, a commit requested right after a swap took effect at the third
        line boundary, because the drain time after a swap was left out.
      - medium
      - PRI_MIN of 1,280 periods, checked at admission, covers the drain time plus the CRC
        time in two intervals.
-     - none yet
+     - ``control_latency`` (fires PRI_MIN apart), ``top_commit_after_swap``
