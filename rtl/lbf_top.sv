@@ -46,7 +46,7 @@ module lbf_top
 
     // other
     output logic irq_o,
-    input logic post_en_i
+    input  logic post_en_i
 );
 
   if (NUM_CHANNELS % 8 != 0 || NUM_CHANNELS > MAX_CHANNELS) begin : gen_bad_size
@@ -321,8 +321,9 @@ module lbf_top
       cas_valid_o <= bf_valid;
       cas_first_o <= bf_valid && bf_tag.first;
       if (bf_valid) begin
-        cas_tag_o <= {desc[bf_tag.slot].generation[CAS_TAG_W-LINE_INDEX_W-1:0],
-                      desc[bf_tag.slot].line_index};
+        cas_tag_o <= {
+          desc[bf_tag.slot].generation[CAS_TAG_W-LINE_INDEX_W-1:0], desc[bf_tag.slot].line_index
+        };
         cas_sum_o <= bf_sum;
       end
     end
