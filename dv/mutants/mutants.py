@@ -14,6 +14,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "table.tsv"
 UNITS = Path(__file__).resolve().parent / "units.tsv"
+EQY = Path(__file__).resolve().parent / "eqy"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
 
 # Fixed operator list, tried in this order on the drawn line.
@@ -70,7 +71,7 @@ def candidates(files):
     return lines
 
 
-def draw(count, seed):
+def draw(count, seed, kind=None):
     tests = unit_tests()
     files = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl").glob("lbf_*.sv")
                    if any(re.fullmatch(pat, p.name) for pat in tests))
@@ -83,11 +84,12 @@ def draw(count, seed):
     order = subprocess.run(["shuf", f"--random-source={source}"], input=listing, text=True,
                            capture_output=True, check=True).stdout.split()
     picked = {"control": [], "data": []}
+    quota = {"control": count // 2, "data": count - count // 2} if kind is None else {kind: count}
     for index in order:
-        path, number, kind, old, new = pool[int(index)]
-        if len(picked[kind]) < count // 2:
-            picked[kind].append((path, number, kind, old, new))
-    next_id = len(rows) + 1
+        path, number, line_kind, old, new = pool[int(index)]
+        if len(picked[line_kind]) < quota.get(line_kind, 0):
+            picked[line_kind].append((path, number, line_kind, old, new))
+    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
     for path, number, kind, old, new in picked["control"] + picked["data"]:
         test = next(t for pat, t in tests.items() if re.fullmatch(pat, Path(path).name))
         rows.append(dict(id=f"M{next_id:02d}", file=path, line=str(number), kind=kind,
@@ -132,16 +134,28 @@ def run(ids, jobs):
         sys.exit("mutant table is empty")
     with ThreadPoolExecutor(jobs) as pool:
         results = list(pool.map(run_one, rows))
-    killed = survived = 0
+
+    # A survivor with an equivalence proof in eqy/ counts only if the proof passes.
+    provable = [m for (m, v) in results if v == "SURVIVED" and (EQY / f"{m}.eqy").exists()]
+    if provable:
+        proof = subprocess.run([sys.executable, str(EQY / "prove.py"), "--jobs", str(jobs), *provable],
+                               cwd=ROOT, capture_output=True, text=True)
+        print(proof.stdout, end="")
+        proved = {line.split()[0] for line in proof.stdout.splitlines() if " PROVED " in f"{line} "}
+        results = [(m, "proved equivalent" if m in proved else v) for (m, v) in results]
+    killed = survived = equivalent = 0
     for (mutant, verdict), row in zip(results, rows):
-        print(f"{mutant}  {verdict:15} {row['test']:28} {row['file']}:{row['line']}")
+        print(f"{mutant}  {verdict:17} {row['test']:28} {row['file']}:{row['line']}")
         killed += verdict == "killed"
         survived += verdict == "SURVIVED"
+        equivalent += verdict == "proved equivalent"
     waived = {line.split()[0] for line in (Path(__file__).parent / "waived.txt").read_text().splitlines()
               if line.strip() and not line.startswith("#")}
     unwaived = [m for (m, v) in results if v == "SURVIVED" and m not in waived]
-    other = [m for (m, v) in results if v not in ("killed", "SURVIVED")]
-    print(f"{killed} killed, {survived} survived ({len(unwaived)} not waived), {len(other)} not run")
+    gone = [m for (m, v) in results if v in ("does not build", "line gone")]
+    other = [m for (m, v) in results if v not in ("killed", "SURVIVED", "proved equivalent", "does not build", "line gone")]
+    print(f"{killed} killed, {equivalent} proved equivalent, {survived} survived "
+          f"({len(unwaived)} not waived), {len(gone)} do not build, {len(other)} not run")
     return 1 if unwaived or other else 0
 
 
@@ -151,12 +165,13 @@ def main():
     draw_cmd = sub.add_parser("draw")
     draw_cmd.add_argument("--count", type=int, default=30)
     draw_cmd.add_argument("--seed", type=int, default=20261220)
+    draw_cmd.add_argument("--kind", choices=["control", "data"])
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("ids", nargs="*")
     run_cmd.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count, args.seed)
+        draw(args.count, args.seed, args.kind)
         return 0
     return run(args.ids, args.jobs)
 

@@ -200,6 +200,24 @@ module tb_apod
     sample_count -= last_samples / 2;
   endtask
 
+  // INITIALIZER WRITES
+  // Every start of the initializer owes one write per pair and no write comes without one.
+  // A stray write would not reach the ports, because the next start rewrites every pair.
+  int writes_owed = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_owed = 0;
+    end else begin
+      if (u_dut.init_write) begin
+        if (writes_owed == 0)
+          $fatal(1, "initializer write without a start at period %0d", tb.period);
+        writes_owed--;
+      end
+      if (u_dut.u_init.start_i) writes_owed += 2 * NC;
+    end
+  end
+
   initial begin
     #5ms;
     $fatal(1, "time-out");

@@ -188,6 +188,17 @@ module tb_delaygen;
     end
   end
 
+  // TRACKER STEP RESULTS
+  // A tracker writes its state only in the cycle after a step. The check looks inside path 0,
+  // because a stray write right after reset is overwritten by the next line's start state.
+  logic stepped_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (dut_rst_n && u_dut.gen_path[0].u_tracker.s1_valid_q != stepped_q)
+      $fatal(1, "tracker result and step disagree at period %0d", tb.period);
+    stepped_q <= dut_rst_n && u_dut.step;
+  end
+
   // SEQUENCE
   initial begin
     string case_path;

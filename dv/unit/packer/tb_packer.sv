@@ -163,9 +163,24 @@ module tb_packer;
       end
       @(negedge clk);
       iq_valid <= 1'b0;
+      idle_inputs();
       repeat ((2 << dec_code) - 1) @(negedge clk);
     end
     line_number++;
+  endtask
+
+  // Noise on the tag, data and saturation flag between samples, first and last included,
+  // because the packer must ignore them while iq_valid is low.
+  task automatic idle_inputs();
+    iq_tag.slot <= SLOT_W'($urandom());
+    iq_tag.index <= INDEX_W'($urandom());
+    iq_tag.first <= 1'($urandom());
+    iq_tag.last <= 1'($urandom());
+    iq_sat <= 1'($urandom());
+    for (int b = 0; b < NUM_BEAMS; b++) begin
+      iq[b].i <= 16'($urandom());
+      iq[b].q <= 16'($urandom());
+    end
   endtask
 
   // Idle periods between lines. The next first sample is dec periods after the last one at

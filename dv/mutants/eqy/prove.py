@@ -1,0 +1,55 @@
+#!/usr/bin/env python3
+"""Equivalence proofs of surviving mutants with Yosys EQY."""
+
+import argparse
+import csv
+import subprocess
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+TABLE = HERE.parent / "table.tsv"
+
+
+def mutate(row, work):
+    # The gate side reads the mutated copy written here.
+    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        sys.exit(f"{row['id']}: line {row['line']} of {row['file']} no longer matches the table")
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    work.mkdir(parents=True, exist_ok=True)
+    (work / Path(row["file"]).name).write_text("".join(lines))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ids", nargs="*")
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+
+    with open(TABLE) as handle:
+        rows = {r["id"]: r for r in csv.DictReader(handle, delimiter="\t")}
+    ids = args.ids or sorted(p.stem for p in HERE.glob("*.eqy"))
+
+    failed = 0
+    for mutant in ids:
+        work = ROOT / "build" / "mutants" / "eqy" / mutant
+        mutate(rows[mutant], work)
+        proc = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", str(work / "eqy"),
+                               str(HERE / f"{mutant}.eqy")],
+                              cwd=ROOT, capture_output=True, text=True)
+        (work / "eqy.log").write_text(proc.stdout + proc.stderr)
+        marks = [m for m in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR") if (work / "eqy" / m).exists()]
+        verdict = marks[0] if marks else "ERROR"
+        proved = proc.returncode == 0 and verdict == "PASS"
+        failed += not proved
+        print(f"{mutant}  {'PROVED' if proved else verdict:8} {work / 'eqy.log'}")
+    print(f"{len(ids) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
