@@ -49,25 +49,75 @@ The block runs on one 64 MHz clock, with a 32 MSa/s sample rate, and targets IHP
 
 ## Build and test
 
-The tools are Verilator 5, slang, Yosys with `read_slang`, Python 3 with NumPy and SciPy.
+The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, and
+Python 3 with NumPy and SciPy.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the 128- and 16-channel builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make test` | every self-checking test of `dv/tests.txt` through `dv/run.py` |
-| `make mutants` | the one-line RTL faults of `dv/mutants/table.tsv` against their tests |
+| `make formal` | SymbiYosys proof of the commit logic (`dv/unit/control/formal/`) |
+| `make mutants` | the 30 one-line RTL faults of `dv/mutants/table.tsv`, each applied to a copy and run against its unit's tests, survivors proved equivalent with EQY or waived (`dv/mutants/waived.txt`) |
 
 The test command, as CI runs it through `.ci/run`, is
 
 ```
-make lint elab test
+make lint elab test formal mutants
 ```
 
 ## Measured results
 
-RESULTS
+Every figure below was measured by `make test` (the test named in the last column) at
+the stated size, unless another target is named.
+
+| Target | Requirement | Measured | Test |
+|---|---|---|---|
+| Throughput | 8,192-sample lines at a PRI of 8,704, sink stalling 40% at decimation 2, nothing dropped or duplicated | 4 of 4 back-to-back lines complete and bit-exact, 16,384 of 16,384 I/Q samples, 512 taps, 128 channels, sink ready low in 39.9% of cycles | `top_throughput_128` |
+| Delay accuracy | every applied delay within 1/32 + 1/512 = 0.0332 sample of the geometric delay | worst 0.0316 sample (linear, steered to +-45 degrees, phased, convex and a 45-degree frame, full 8,192-sample lines, 128 channels) | `fe_delay_linear128`, `fe_delay_phased128`, `fe_delay_convex128`, `fe_frame45_128` |
+| Numerical accuracy | 512-tap chirp matched filter, error power 66 dB below the peak of a full-scale echo | 100.7 dB on the compression chain (forward FFT, filter, pair reorder, inverse FFT) against `scipy.signal.oaconvolve` | `pulse_chain` |
+| Reconfiguration latency | a full-bank commit takes effect by the second line boundary | second boundary at PRI_MIN with the request right after a swap (16 channels), first boundary at the target PRI (128 channels) | `top_commit_after_swap`, `top_commit_target_128`, `control_latency` |
+
+Other results:
+
+- At the top level a 128-tap point echo compresses to within 62 to 78 dB of the
+  `scipy.signal.oaconvolve` result, measured on the 16-bit I/Q (`top_point_echo`), and a
+  one-partition unit spectrum reproduces its input within 4 LSB (`top_unit_spectrum`).
+- `make formal` proves by induction on an 8-channel control block that no line straddles
+  two generations, that the scan entry comes from the descriptor's bank, that no swap
+  happens during admission and that the shadow is never written while its lines are in
+  flight.
+- `make mutants`: of 30 one-line faults, 26 are killed by their unit's tests, 2 are proved
+  equivalent with EQY and 2 are waived as equivalent on legal input, each with its reason
+  in `dv/mutants/waived.txt`.
+- `make lint elab test` took about 11 minutes on an 8-core machine, most of it the
+  128-channel builds and delay runs, and `make mutants` about 15 minutes more.
 
 ## Known issues
 
-KNOWN
+- The cascade partner path is not built. The partner inputs are ignored, the cascade
+  latency K reads as zero and `cas_*_o` carry our own sums. There is no late-partner
+  handling.
+- The self-test is not built. `post_en_i` is ignored and the request bit is reserved.
+- The apodization lookup is one 64-to-1 mux per channel-beam pair (about 301k generic
+  cells at 128 channels, counted with Yosys `synth -noabc`), not the cheaper exact
+  structure the plan asked for.
+- Area is over the plan. Unplaced estimates give about 10.7 mm^2 for the 256 delay
+  trackers, and the flop counts of the channel buffer (64k), aperture (43k), beam sum
+  (36k) and decimation shift registers (18k) exceed the budget.
+- Nothing has been synthesized or timed at full size and there is no layout: `make synth`
+  and `make pnr` are not set up. Unit-level estimates exist only for the FFT and the delay
+  generator.
+- Coverage is not measured (`make coverage` is not set up).
+- The framer has no formal proof of "nothing lost or duplicated". Only the commit logic is
+  proved.
+- The SG13G2 SRAM macro mapping (`LBF_SG13G2_MACROS`) was simulated outside CI only.
+- The 66 dB numerical target is measured on the compression chain. The 512-tap chirp has
+  not been measured at the top level through the gain, NCO and decimation.
+- Admission does not check `START_DEPTH`. Below 32 (16 samples) the aperture weights are
+  wrong without an error.
+- With four beams half a pitch apart, the 45-degree frame mutes 34% (first line) and 50%
+  (last line) of active channel-beam samples, because the beam spread passes the
+  4-sample window limit of the specification (`fe_frame45_128`).
+- The spectral filter's delay-line memories are not cleared by reset, so every stream must
+  restart at block 0 of a line after a reset, as the specification requires.
