@@ -112,8 +112,12 @@ Other results:
 - The framer has no formal proof of "nothing lost or duplicated". Only the commit logic is
   proved.
 - The SG13G2 SRAM macro mapping (`LBF_SG13G2_MACROS`) was simulated outside CI only.
-- The 66 dB numerical target is measured on the compression chain. The 512-tap chirp has
-  not been measured at the top level through the gain, NCO and decimation.
+- The 66 dB numerical target is measured on the compression chain only. The 512-tap chirp
+  has not been measured at the top level through the gain, NCO and decimation, and the
+  128-tap point echo there shows 62.1 dB on one line (`top_point_echo`), so the target
+  may be missed on the 16-bit I/Q.
+- The FFT error bounds in the FFT section were measured on the model with about twice the
+  margin, not derived as worst cases.
 - Admission does not check `START_DEPTH`. Below 32 (16 samples) the aperture weights are
   wrong without an error.
 - With four beams half a pitch apart, the 45-degree frame mutes 34% (first line) and 50%
