@@ -90,8 +90,8 @@ Other results:
 - `make mutants`: of 30 one-line faults, 26 are killed by their unit's tests, 2 are proved
   equivalent with EQY and 2 are waived as equivalent on legal input, each with its reason
   in `dv/mutants/waived.txt`.
-- `make lint elab test` took about 11 minutes on an 8-core machine, most of it the
-  128-channel builds and delay runs, and `make mutants` about 15 minutes more.
+- `.ci/run` (`make lint elab test formal mutants`) took 22 minutes on a clean clone on an
+  8-core machine, most of it the 128-channel builds, the delay runs and the mutants.
 
 ## Known issues
 
