@@ -20,20 +20,12 @@ module tb_backend_order;
   lbf_tag_t bf_tag;
   logic [NUM_BEAMS-1:0][SUM_W-1:0] bf_sum;
 
-  logic fft_in_valid, spec_valid, filt_valid, nat_valid, ifft_valid;
-  lbf_blk_tag_t fft_in_tag, spec_tag, filt_tag, nat_tag, ifft_tag;
-  lbf_cplx_pair_t fft_in_data, spec_data, filt_data, nat_data, ifft_data;
   logic coef_req_valid;
   logic coef_req_bank;
   logic [BIN_W-1:0] coef_req_bin;
   lbf_coef_set_t coef;
-  logic rf_valid;
-  lbf_tag_t rf_tag;
-  logic [NUM_BEAMS-1:0][RF_W-1:0] rf_beam;
   logic iq_valid;
   lbf_tag_t iq_tag;
-  lbf_iq_t [NUM_BEAMS-1:0] iq;
-  logic iq_sat;
   logic line_done_valid;
   logic [SLOT_W-1:0] line_done_slot;
   logic overrun_drop;
@@ -44,114 +36,33 @@ module tb_backend_order;
   always #7.8 clk = ~clk;
 
   // CHAIN
-  lbf_ols_framer u_framer (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .tb_i        (tb),
-      .slot_valid_i(slot_valid),
-      .desc_i      (desc),
-      .bf_valid_i  (bf_valid),
-      .bf_tag_i    (bf_tag),
-      .bf_sum_i    (bf_sum),
-      .fft_valid_o (fft_in_valid),
-      .fft_tag_o   (fft_in_tag),
-      .fft_data_o  (fft_in_data),
-      .ifft_valid_i(ifft_valid),
-      .ifft_tag_i  (ifft_tag),
-      .ifft_data_i (ifft_data),
-      .rf_valid_o  (rf_valid),
-      .rf_tag_o    (rf_tag),
-      .rf_beam_o   (rf_beam)
-  );
-
-  lbf_fft #(
-      .INVERSE(1'b0)
-  ) u_fft_fwd (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .in_valid_i (fft_in_valid),
-      .in_tag_i   (fft_in_tag),
-      .in_data_i  (fft_in_data),
-      .out_valid_o(spec_valid),
-      .out_tag_o  (spec_tag),
-      .out_data_o (spec_data)
-  );
-
-  lbf_specfilt u_specfilt (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .desc_i          (desc),
-      .in_valid_i      (spec_valid),
-      .in_tag_i        (spec_tag),
-      .in_data_i       (spec_data),
-      .coef_req_valid_o(coef_req_valid),
-      .coef_req_bank_o (coef_req_bank),
-      .coef_req_bin_o  (coef_req_bin),
-      .coef_i          (coef),
-      .out_valid_o     (filt_valid),
-      .out_tag_o       (filt_tag),
-      .out_data_o      (filt_data)
-  );
-
-  lbf_pair_reorder u_pair_reorder (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .in_valid_i (filt_valid),
-      .in_tag_i   (filt_tag),
-      .in_data_i  (filt_data),
-      .out_valid_o(nat_valid),
-      .out_tag_o  (nat_tag),
-      .out_data_o (nat_data)
-  );
-
-  lbf_fft #(
-      .INVERSE(1'b1)
-  ) u_fft_inv (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .in_valid_i (nat_valid),
-      .in_tag_i   (nat_tag),
-      .in_data_i  (nat_data),
-      .out_valid_o(ifft_valid),
-      .out_tag_o  (ifft_tag),
-      .out_data_o (ifft_data)
-  );
-
-  lbf_ddc u_ddc (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .tb_i       (tb),
-      .desc_i     (desc),
-      .bank_regs_i(bank_regs),
-      .gain_i     (gain),
-      .rf_valid_i (rf_valid),
-      .rf_tag_i   (rf_tag),
-      .rf_beam_i  (rf_beam),
-      .iq_valid_o (iq_valid),
-      .iq_tag_o   (iq_tag),
-      .iq_o       (iq),
-      .iq_sat_o   (iq_sat)
-  );
-
-  lbf_packer u_packer (
+  tb_backend_chain u_chain (
       .clk_i            (clk),
       .rst_ni           (rst_n),
+      .tb_i             (tb),
+      .slot_valid_i     (slot_valid),
       .desc_i           (desc),
       .status_i         (status),
-      .iq_valid_i       (iq_valid),
-      .iq_tag_i         (iq_tag),
-      .iq_i             (iq),
-      .iq_sat_i         (iq_sat),
-      .refuse_drop_i    (1'b0),
+      .bank_regs_i      (bank_regs),
+      .gain_i           (gain),
+      .bf_valid_i       (bf_valid),
+      .bf_tag_i         (bf_tag),
+      .bf_sum_i         (bf_sum),
+      .coef_i           (coef),
+      .coef_req_valid_o (coef_req_valid),
+      .coef_req_bank_o  (coef_req_bank),
+      .coef_req_bin_o   (coef_req_bin),
+      .iq_valid_o       (iq_valid),
+      .iq_tag_o         (iq_tag),
       .line_done_valid_o(line_done_valid),
       .line_done_slot_o (line_done_slot),
       .overrun_drop_o   (overrun_drop),
       .idle_o           (idle),
-      .m_axis_tdata_o   (tdata),
-      .m_axis_tvalid_o  (tvalid),
-      .m_axis_tready_i  (tready),
-      .m_axis_tlast_o   (tlast),
-      .m_axis_tuser_o   (tuser)
+      .tdata_o          (tdata),
+      .tvalid_o         (tvalid),
+      .tready_i         (tready),
+      .tlast_o          (tlast),
+      .tuser_o          (tuser)
   );
 
   // TIME BASE

@@ -1,0 +1,2 @@
+-f rtl/lbf.f
+dv/unit/backend/tb_backend_chain.sv
