@@ -200,10 +200,14 @@ Each field is unsigned unless marked signed. Reserved bits are zero.
    * - 1
      - tracking fault in the delay generator
    * - 2
-     - late or mismatched cascade partner
+     - cascade partner late or missing
    * - 3
      - saturation in the back end
-   * - 15:4
+   * - 4
+     - cascade partner tag mismatch
+   * - 5
+     - cascade partner FIFO overflow
+   * - 15:6
      - reserved
    * - 31:16
      - masked channel-beam samples, saturating
@@ -292,7 +296,9 @@ Distances are in sample units, one sample being the path sound travels in 1/32 u
      - ``NUM_LINES``, scan entries in use, 1 to 256
    * - 1
      - 11:0
-     - ``START_DEPTH`` r0, u11.1 samples
+     - ``START_DEPTH`` r0, u11.1 samples, 32 (16 samples) or more. A shadow write of
+       this word whose bits 11:0 are below 32, or whose ``pstrb_i`` 1:0 is not 0b11, is
+       refused with PSLVERR and changes nothing.
    * - 2
      - 15:0
      - ``APERTURE_SLOPE`` = 1 / (2 F#), u2.14
@@ -422,10 +428,45 @@ Access types:
      - 0
      - lines that ended with a tracking fault
    * - 0x044
-     - ``CASCADE_LATENCY``
-     - reserved
+     - ``CASCADE``
+     - RW
      - 0
-     - reserved for the cascade latency K. Reads as zero, writes are ignored.
+     - cascade latency K in 5:0 (0 to ``CAS_K_MAX`` = 32 sample periods), partner
+       enable in 8. A write while a line is in flight or a fire is evaluated, or with
+       K above 32, is refused with PSLVERR and changes nothing.
+   * - 0x048
+     - ``CAS_LATE``
+     - WC
+     - 0
+     - lines whose partner sample was missing when ours left the delay (late partner
+       or partner stopped in mid-line)
+   * - 0x04C
+     - ``CAS_MISMATCH``
+     - WC
+     - 0
+     - lines whose partner carried our line index with another generation, or another
+       line index that is not older
+   * - 0x050
+     - ``CAS_STALE``
+     - WC
+     - 0
+     - partner lines discarded for an older tag
+   * - 0x054
+     - ``CAS_OVERFLOW``
+     - WC
+     - 0
+     - partner samples discarded because the partner FIFO was full
+   * - 0x058
+     - ``SELFTEST_STATUS``
+     - RO
+     - 0
+     - self-test state: running in 0, done in 1, pass in 2, fail in 3. Done, pass and
+       fail clear when a test starts.
+   * - 0x05C
+     - ``SELFTEST_SIGNATURE``
+     - RO
+     - 0
+     - CRC-32 signature of the last completed self-test
    * - 0x080 + 4 i
      - ``DEAD_MASK[i]``
      - RW
@@ -469,8 +510,8 @@ is unmapped.
      - commit request. Reads as zero.
    * - 2
      - ``SELFTEST``
-     - reserved
-     - self-test request. The self-test unit is not built. Reads as zero, writes ignored.
+     - W1S
+     - self-test request. Reads as zero.
    * - 3
      - ``TEST_PATTERN``
      - RW
@@ -551,6 +592,13 @@ is unmapped.
    * - 8
      - ``TRACKING_FAULT``
      - the front end reports a line with a tracking fault
+   * - 9
+     - ``CASCADE``
+     - a cascade counter (``CAS_LATE``, ``CAS_MISMATCH``, ``CAS_STALE``,
+       ``CAS_OVERFLOW``) counts an event
+   * - 10
+     - ``SELFTEST_DONE``
+     - a self-test completes, pass or fail
 
 ``irq_o`` is a register, high one cycle after any bit of ``IRQ_RAW`` AND ``IRQ_ENABLE``
 is set, and low one cycle after none is.

@@ -21,7 +21,7 @@ package lbf_control_pkg;
   localparam logic [REG_WORD_W-1:0] REG_LINES_DROPPED = 14'h00E;
   localparam logic [REG_WORD_W-1:0] REG_MASKED_TAPS = 14'h00F;
   localparam logic [REG_WORD_W-1:0] REG_TRACKING_FAULTS = 14'h010;
-  localparam logic [REG_WORD_W-1:0] REG_CASCADE_LATENCY = 14'h011;
+  localparam logic [REG_WORD_W-1:0] REG_CASCADE = 14'h011;
   localparam logic [REG_WORD_W-1:0] REG_DEAD_MASK = 14'h020;  // first of NUM_CHANNELS / 32
   localparam logic [REG_WORD_W-1:0] REG_LANE_OFFSET = 14'h040;  // first of NUM_CHANNELS
   localparam logic [REG_WORD_W-1:0] REG_RAMP_FAIL = 14'h0C0;  // first of NUM_CHANNELS / 32

@@ -58,6 +58,7 @@ package lbf_pkg;
   localparam int unsigned DIR_FRAC = 20;
   localparam int unsigned T0_W = 16;  // s11.4
   localparam int unsigned DEPTH_W = 12;  // start depth r0, u11.1
+  localparam int unsigned START_DEPTH_MIN = 32;  // 16 samples
 
   // BACK END
   localparam int unsigned CPLX_W = 24;
@@ -67,7 +68,9 @@ package lbf_pkg;
   localparam int unsigned GAIN_W = 16;  // u4.12
   localparam int unsigned GAIN_TABLE_LEN = 64;
   localparam int unsigned IQ_W = 16;
-  localparam int unsigned CAS_TAG_W = 12;
+  localparam int unsigned CAS_TAG_W = 12;  // line index in 7:0, generation 3:0 in 11:8
+  localparam int unsigned CAS_K_MAX = 32;  // cascade latency, sample periods
+  localparam int unsigned CAS_K_W = 6;
 
   // OUTPUT
   localparam int unsigned AXIS_W = 64;

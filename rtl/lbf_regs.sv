@@ -203,7 +203,7 @@ module lbf_regs
       REG_LINES_DROPPED: reg_rdata = lines_dropped_q;
       REG_MASKED_TAPS: reg_rdata = masked_taps_q;
       REG_TRACKING_FAULTS: reg_rdata = tracking_faults_q;
-      REG_CASCADE_LATENCY: reg_rdata = '0;
+      REG_CASCADE: reg_rdata = '0;
       default: begin
         if (is_mask) begin
           reg_rdata = dead_mask_padded[32*mask_index+:32];

@@ -24,7 +24,13 @@
 #define LBF_LINES_DROPPED 0x038u
 #define LBF_MASKED_TAPS 0x03Cu
 #define LBF_TRACKING_FAULTS 0x040u
-#define LBF_CASCADE_LATENCY 0x044u /* reserved */
+#define LBF_CASCADE 0x044u
+#define LBF_CAS_LATE 0x048u
+#define LBF_CAS_MISMATCH 0x04Cu
+#define LBF_CAS_STALE 0x050u
+#define LBF_CAS_OVERFLOW 0x054u
+#define LBF_SELFTEST_STATUS 0x058u
+#define LBF_SELFTEST_SIGNATURE 0x05Cu
 #define LBF_DEAD_MASK(i) (0x080u + 4u * (uint32_t)(i))
 #define LBF_LANE_OFFSET(c) (0x100u + 4u * (uint32_t)(c))
 #define LBF_RAMP_FAIL(i) (0x300u + 4u * (uint32_t)(i))
@@ -40,7 +46,7 @@
 /* CTRL */
 #define LBF_CTRL_FREEZE (1u << 0)
 #define LBF_CTRL_COMMIT (1u << 1)
-#define LBF_CTRL_SELFTEST (1u << 2) /* reserved */
+#define LBF_CTRL_SELFTEST (1u << 2)
 #define LBF_CTRL_TEST_PATTERN (1u << 3)
 
 /* STATUS */
@@ -63,7 +69,9 @@
 #define LBF_IRQ_STROBE_ERR (1u << 6)
 #define LBF_IRQ_RAMP_FAIL (1u << 7)
 #define LBF_IRQ_TRACKING_FAULT (1u << 8)
-#define LBF_IRQ_ALL 0x000001FFu
+#define LBF_IRQ_CASCADE (1u << 9)
+#define LBF_IRQ_SELFTEST_DONE (1u << 10)
+#define LBF_IRQ_ALL 0x000007FFu
 
 /* Bank image, word offsets */
 #define LBF_BANK_SCAN 0x0000u
