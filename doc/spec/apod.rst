@@ -9,6 +9,10 @@ an exact integer recursion in depth, so no channel-beam divides. A small line in
 shared by all channels computes the start state of every channel-beam before the line
 starts.
 
+The aperture flag is exact in every sample. The table weight of a channel-beam is looked up
+again once every four samples, staggered across channels, and held in between, so that one
+table read port serves eight channel-beams.
+
 Ports
 -----
 
@@ -45,7 +49,11 @@ Ports
      - out
      - channel-beam (c, b) is inside the aperture and its element is not dead
 
-All outputs change only in the first cycle of a period and hold for both cycles.
+``ap_valid_o`` and ``ap_tag_o`` change only in the first cycle of a period and hold for
+both cycles. ``ap_weight_o`` and ``ap_active_o`` of a sample are valid in the second cycle
+of the period whose first cycle carries ``ap_valid_o``, which is where the sum unit takes
+them. A weight may change at the start of either cycle, and outside a line's samples both
+outputs carry no meaning.
 
 Integer form
 ------------
@@ -97,14 +105,48 @@ Then, for every sample n of the line:
 * it is active when it is inside and ``dead_mask_i[slot][c]`` is 0,
 * its index is the largest k in 0 to 63 with k W(n) <= 64 H, which is
   min(63, floor(64 H / W(n))) for W(n) > 0 and 63 for W(n) = 0,
-* its weight is T[index] when active and 0 otherwise.
+* its weight is 0 when it is not active, and otherwise a table entry chosen by the
+  refresh rule below.
 
 The index runs from 0 on the beam axis to 63 at the aperture edge, so the table holds the
 half window from centre to edge. A channel-beam that enters the aperture stays inside for
 the rest of the line, and its index never increases.
 
 A line of the self-test bank (``BANK_SELFTEST``) has uniform weights: every channel-beam
-whose element is not dead is active with weight 0x8000.
+whose element is not dead is active with weight 0x8000 in every sample. The refresh rule
+gives the same result, with H = 0, W(n) = 0, index 63 and every table entry taken as
+0x8000.
+
+Weight refresh
+--------------
+
+Channel c, beam b has the refresh phase
+
+    phi = 2 (c mod 2) + floor(b / 2),
+
+so beams 0 and 1 of even channels have phase 0, beams 2 and 3 of even channels phase 1,
+beams 0 and 1 of odd channels phase 2 and beams 2 and 3 of odd channels phase 3. Its
+refresh samples are sample 0 and every sample n of the line with n mod 4 = phi, counted
+from the line's first sample. In a refresh sample n the channel-beam takes T[index(n)]
+if it is active in sample n and 0 if not, where index(n) is the index of that same sample.
+It keeps that weight until its next refresh sample, with one exception. In the sample n_e
+at which it enters the aperture (active in n_e >= 1, not active in n_e - 1), it takes
+T[63], the table's edge entry, unless n_e is one of its refresh samples.
+
+Put as a closed rule, for sample n of a line, with n_e the channel-beam's first active
+sample in the line:
+
+#. the weight is 0 when the channel-beam is not active in sample n,
+#. otherwise it is T[index(m)], where m is the largest refresh sample of the channel-beam
+   with n_e <= m <= n, if there is one,
+#. otherwise it is T[63].
+
+Sample 0 is a refresh sample of every channel-beam, so every weight of sample 0 is exact
+and no weight carries over from an earlier line. The weight of an active channel-beam is at
+most three samples old, and the aperture edge is exact, because a channel-beam never leaves
+the aperture within a line. A dead element is never active, so its weights are 0. A
+channel-beam muted by the delay generator is not known here and keeps its flag and weight,
+and the sum unit drops its contribution.
 
 Recursion
 ---------
@@ -163,29 +205,41 @@ runs for the first beam in the tick cycle of period P0 + n - 1 and for the secon
 the second cycle of period P0 + n - 2, so both hold sample n's state in the second cycle
 of period P0 + n - 1.
 
-The weight lookup has one 64-to-1 multiplexer of 16 bits per datapath, used twice per
-period. It reads the second beam's index in the tick cycle into a holding register and the
-first beam's index in the second cycle, and both weights enter the output registers at the
-start of period P0 + n. The table of the line's bank is selected once for all datapaths.
+There are ``NUM_CHANNELS`` / 2 lookup units. Lookup unit u serves channels 2 u and
+2 u + 1, that is the four datapaths of phases 0 to 3 (datapath 2 c + h has phase
+2 (c mod 2) + h), and holds the weight registers of
+their eight channel-beams, which drive ``ap_weight_o`` directly. It has one 64-to-1
+multiplexer of 16 bits on the line's table, read once in each cycle. For refresh sample s,
+with phi = s mod 4:
 
-We looked for a cheaper exact structure and found none that holds for every table and
-geometry. The indices of the four beams of a channel are independent, so no mux level can
-be shared among them without a bound on their spread. The index moves by up to two per
-sample near the start depth, so a per channel-beam cache still needs one full lookup per
-channel-beam and period in the worst case. The lookup is therefore built for the worst
-case, and its size is given below.
+* the second beam of the phase-phi datapath is read in the second cycle of period
+  P0 + s - 1, and its register loads at the start of period P0 + s,
+* the first beam is read in the tick cycle of period P0 + s, and its register loads at the
+  start of the second cycle of that period.
 
-.. list-table::
-   :header-rows: 1
+Both reads use the index that the beam holds in that cycle, which is its index of sample s,
+so the index and the weight belong to the same sample. The unit also reads for s = -3 to
+-1 (phases 1, 2 and 3) with the start state, which makes those reads the refresh in sample
+0 of their channel-beams. The flag that clears an inactive channel-beam's register comes
+from the same state.
 
-   * - Part
-     - Yosys cells (``synth -noabc``)
-   * - one lookup: 64-to-1 x 16 multiplexer, holding and output registers
-     - 1,177 (1,083 ``$_MUX_``, 51 flip-flops)
-   * - one datapath pair with its lookup
-     - 3,181 (169 flip-flops)
-   * - 256 lookups (128 channels)
-     - about 301,000
+The entry weight T[63] loads at the other edge of the period: for the first beam at the
+start of period P0 + n_e, before its refresh read of that period, and for the second beam
+at the start of the second cycle of P0 + n_e, unless its register was refreshed at the
+start of that period. The lookup unit drives T[63] on the register inputs of the beam that
+is not being read, so the entry path needs no multiplexer per channel-beam. Every weight is
+therefore settled at the start of the second cycle, and the sum unit takes it at the end
+of that cycle. The aperture flags come from the recursion state as before. The line leaves
+the unit's queue in the tick cycle of its last sample, after the last read, so that the
+table of the line's bank stays selected for it.
+
+We looked for a cheaper exact structure and found none. Near the start depth the index of
+every channel-beam can move in every sample, the indices of different channel-beams are
+independent, and a cache per channel-beam needs its next entries read as often as the
+index moves. An exact lookup therefore needs 512 reads of 16 bits per period at 128
+channels. At 63 two-input multiplexer cells per bit and read, with two reads per read port
+and period, that is about 258,000 cells before any register. One read per channel-beam
+every four samples needs a quarter of the read ports.
 
 Line timing
 -----------
@@ -199,20 +253,23 @@ Line timing
      - the initializer starts in the tick cycle
    * - P0 - 256 to P0 - 122
      - initializer runs
+   * - P0 - 4 to P0
+     - reads for refresh samples -3 to 0, so that every weight of sample 0 is in place
    * - P0 + n, n = 0 to N - 1
      - sample n: ``ap_valid_o`` high in the tick cycle, ``ap_tag_o`` = {slot, n, n = 0,
        n = N - 1}, ``ap_weight_o`` and ``ap_active_o`` of sample n
 
-Outside a line's samples ``ap_valid_o`` is low and the other outputs hold. The unit works
-on lines in admission order, and at most one admitted line waits while another runs.
+Outside a line's samples ``ap_valid_o`` is low and ``ap_tag_o`` holds. The unit works on
+lines in admission order, and at most one admitted line waits while another runs.
 
 Reset
 -----
 
 Reset empties the line queue and clears ``ap_valid_o`` and ``ap_tag_o``. A line in
 progress or waiting is forgotten, and the unit stays idle until the next admit. The
-recursion state and the weight registers are not reset, because the initializer writes
-every state before a line uses it.
+recursion state, the aperture flags and the weight registers are not reset. The
+initializer writes every state, and the reads in the four periods before sample 0 write
+every weight register, before a line uses them.
 
 Assertions
 ----------
@@ -222,6 +279,9 @@ Assertions
   line still waits.
 * ``ap_valid_o`` is high only in tick cycles, and the line's slot is valid while the unit
   works on it.
+* A channel-beam that is active in one sample of a line is active in the next, which the
+  weight registers rely on, since only a refresh clears them.
+* No refresh read is made while the initializer runs.
 
 Verification
 ------------
@@ -229,8 +289,9 @@ Verification
 The unit testbench ``dv/unit/bfsum/tb_apod.sv`` runs ten lines at 16 or 128 channels
 with random beam origins and angles up to 45 degrees, f-numbers from 0.125 to infinity (a
 slope of 0), start depths from the minimum, random window tables and dead masks, both banks
-and the self-test bank, and lines that follow each other at exactly the gap G. A NumPy
-script computes every flag and weight from the integer form above and compares them and
+and the self-test bank, and lines that follow each other at exactly the gap G. It records
+the flags and weights in the second cycle of each sample's period. A NumPy script computes
+every flag and weight from the integer form and the refresh rule above and compares them and
 the tags.
 
 .. list-table::
