@@ -47,4 +47,5 @@ rtl/lbf_ddc_mix.sv
 rtl/lbf_ddc_halfband.sv
 rtl/lbf_apod_init.sv
 rtl/lbf_apod_pair.sv
+rtl/lbf_apod_lookup.sv
 rtl/lbf_top.sv

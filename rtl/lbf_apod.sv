@@ -29,9 +29,9 @@ module lbf_apod
   localparam logic [PERIOD_W-1:0] INIT_LEAD = PERIOD_W'(FRONT_GAP);
 
   // LINE QUEUE
-  // The line in work and at most one admitted line waiting behind it. A line is done when its
-  // last sample is loaded, a period before it is shown, so that the registered constants of
-  // the next line are ready for an initializer start right after the last sample.
+  // The line in work and at most one admitted line waiting behind it. A line is done in the
+  // tick cycle of its last sample, after the last table read, so that the registered
+  // constants of the next line are ready for an initializer start right after that sample.
   logic cur_valid_q;
   logic [SLOT_W-1:0] cur_slot_q;
   logic next_valid_q;
@@ -117,7 +117,7 @@ module lbf_apod
   always_comb begin
     ahead = tick ? offset : offset_next;
     ahead_next = ahead + 1'b1;
-    line_end = cur_valid_q && !tick && offset_next == num_samples - 1'b1;
+    line_end = cur_valid_q && tick && offset == num_samples - 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -132,6 +132,66 @@ module lbf_apod
       present_q <= cur_valid_q && tick && ahead_next < num_samples;
       step_q <= cur_valid_q && !line_end && ahead_next <= num_samples && (tick || ahead_next != '0);
     end
+  end
+
+  // REFRESH SCHEDULE
+  // Both reads of a cycle belong to refresh sample s = offset + 1 of the coming cycle: the
+  // second beam in the second cycle of period P0 + s - 1 and the first beam in the tick
+  // cycle of P0 + s. Samples -3 to N - 1 are read, the first four with the start state.
+  localparam logic [PERIOD_W-1:0] EARLY_READS = PERIOD_W'(AP_PHASES - 1);
+
+  logic read_window;
+  logic [AP_PHASE_W-1:0] read_phase_q;
+  logic [AP_PHASES-1:0] refresh_first_q;
+  logic [AP_PHASES-1:0] refresh_second_q;
+  logic [AP_PHASES-1:0] enter_second_allowed;
+
+  assign read_window = cur_valid_q && offset_next + EARLY_READS < num_samples + EARLY_READS;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_phase_q <= '0;
+      refresh_first_q <= '0;
+      refresh_second_q <= '0;
+    end else begin
+      read_phase_q <= offset_next[AP_PHASE_W-1:0];
+      for (int j = 0; j < AP_PHASES; j++) begin
+        refresh_first_q[j] <= read_window && !tick && offset_next[AP_PHASE_W-1:0] == AP_PHASE_W'(j);
+        refresh_second_q[j] <= read_window && tick && offset_next[AP_PHASE_W-1:0] == AP_PHASE_W'(j);
+      end
+    end
+  end
+
+  // The second beam may enter in a tick cycle that follows no refresh of its phase.
+  logic [AP_PHASES-1:0] refreshed_second_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) refreshed_second_q <= '0;
+    else refreshed_second_q <= refresh_second_q;
+  end
+
+  assign enter_second_allowed = tick ? ~refreshed_second_q : '0;
+
+  // All weight registers are cleared in the tick cycle of period P0 - 8, after the flags of
+  // sample 0 have settled and before the first refresh.
+  localparam logic [PERIOD_W-1:0] CLEAR_LEAD = PERIOD_W'(8);
+
+  logic clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) clear_q <= 1'b0;
+    else clear_q <= cur_valid_q && !tick && ahead == -CLEAR_LEAD;
+  end
+
+  // LINE TABLE
+  // The self-test bank reads only the edge entry, at 0x8000.
+  localparam logic [APOD_W-1:0] UNIT_WEIGHT = APOD_W'(1 << (APOD_W - 1));
+
+  logic [APOD_W-1:0] line_table[APOD_TABLE_LEN];
+
+  always_comb begin
+    line_table = apod_i[bank];
+    if (uniform) line_table[APOD_TABLE_LEN-1] = UNIT_WEIGHT;
   end
 
   // APERTURE WIDTH
@@ -179,15 +239,20 @@ module lbf_apod
   );
 
   // DATAPATH PAIRS
+  // Datapath 2 c + h serves beams 2 h and 2 h + 1 of channel c and has refresh phase
+  // 2 (c mod 2) + h, so lookup u serves the four datapaths of channels 2 u and 2 u + 1.
+  localparam int unsigned NUM_LOOKUPS = NUM_CHANNELS / 2;
+
   logic [NUM_CHANNELS-1:0] dead;
+  logic [AP_INDEX_W-1:0] pair_index[NUM_PAIRS];
+  logic [1:0] pair_flag[NUM_PAIRS];
+  logic [NUM_PAIRS-1:0] pair_next_flag;
+  logic [NUM_PAIRS-1:0] pair_hold_flag;
 
   assign dead = dead_mask_i[cur_slot_q];
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_channel
     for (genvar h = 0; h < 2; h++) begin : gen_pair
-      logic [APOD_W-1:0] weight[2];
-      logic [1:0] active;
-
       lbf_apod_pair u_pair (
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
@@ -198,16 +263,42 @@ module lbf_apod
           .load_i      (init_write && init_pair == PAIR_W'(2 * c + h)),
           .load_state_i(init_state),
           .present_i   (present_q),
-          .table_i     (apod_i[bank]),
-          .uniform_i   (uniform_q),
           .dead_i      (dead[c]),
-          .weight_o    (weight),
-          .active_o    (active)
+          .index_o     (pair_index[2*c+h]),
+          .flag_o      (pair_flag[2*c+h]),
+          .next_flag_o (pair_next_flag[2*c+h]),
+          .hold_flag_o (pair_hold_flag[2*c+h])
       );
 
-      assign ap_weight_o[c][2*h] = weight[0];
-      assign ap_weight_o[c][2*h+1] = weight[1];
-      assign ap_active_o[c][2*h+:2] = active;
+      assign ap_active_o[c][2*h+:2] = pair_flag[2*c+h];
+    end
+  end
+
+  // LOOKUPS
+  for (genvar u = 0; u < NUM_LOOKUPS; u++) begin : gen_lookup
+    logic [APOD_W-1:0] weight[AP_PHASES][2];
+
+    lbf_apod_lookup u_lookup (
+        .clk_i                 (clk_i),
+        .rst_ni                (rst_ni),
+        .read_first_i          (tick),
+        .read_second_i         (!tick),
+        .clear_i               (clear_q),
+        .read_phase_i          (read_phase_q),
+        .refresh_first_i       (refresh_first_q),
+        .refresh_second_i      (refresh_second_q),
+        .enter_second_allowed_i(enter_second_allowed),
+        .table_i               (line_table),
+        .index_i               (pair_index[AP_PHASES*u+:AP_PHASES]),
+        .flag_i                (pair_flag[AP_PHASES*u+:AP_PHASES]),
+        .next_flag_i           (pair_next_flag[AP_PHASES*u+:AP_PHASES]),
+        .hold_flag_i           (pair_hold_flag[AP_PHASES*u+:AP_PHASES]),
+        .weight_o              (weight)
+    );
+
+    for (genvar j = 0; j < AP_PHASES; j++) begin : gen_beams
+      assign ap_weight_o[2*u+j/2][2*(j%2)]   = weight[j][0];
+      assign ap_weight_o[2*u+j/2][2*(j%2)+1] = weight[j][1];
     end
   end
 
@@ -233,5 +324,7 @@ module lbf_apod
   `LBF_ASSERT(a_slot_valid, cur_valid_q |-> slot_valid_i[cur_slot_q])
   `LBF_ASSERT(a_init_in_time, in_line_q |-> !init_busy && !init_write)
   `LBF_ASSERT(a_flags_in_their_cycle, present_q |-> !tick)
+  `LBF_ASSERT(a_no_read_in_init, |{refresh_first_q, refresh_second_q} |-> !init_busy && !init_write)
+  `LBF_ASSERT(a_no_clear_in_init, clear_q |-> !init_busy && !init_write)
 
 endmodule

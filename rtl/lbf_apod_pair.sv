@@ -1,4 +1,4 @@
-// Aperture recursion and window lookup for two beams of one channel.
+// Aperture recursion and aperture flags for two beams of one channel.
 module lbf_apod_pair
   import lbf_pkg::*;
   import lbf_apod_pkg::*;
@@ -12,18 +12,18 @@ module lbf_apod_pair
     input logic load_i,
     input lbf_ap_state_t load_state_i[2],
     input logic present_i,
-    input logic [APOD_W-1:0] table_i[APOD_TABLE_LEN],
-    input logic uniform_i,
     input logic dead_i,
-    output logic [APOD_W-1:0] weight_o[2],
-    output logic [1:0] active_o
+    output logic [AP_INDEX_W-1:0] index_o,
+    output logic [1:0] flag_o,
+    output logic next_flag_o,
+    output logic hold_flag_o
 );
 
   `include "lbf_assert.svh"
 
   localparam int unsigned CALC_W = AP_RES_W + 3;
-  localparam logic [APOD_W-1:0] UNIT_WEIGHT = APOD_W'(1 << (APOD_W - 1));
 
+  // STATE
   lbf_ap_state_t state_q[2];
 
   // STEP
@@ -69,44 +69,39 @@ module lbf_apod_pair
     else if (step_i) state_q[!tick_i] <= next;
   end
 
-  // LOOKUP
-  // One multiplexer serves both beams: the second beam in the tick cycle into a holding
-  // register, the first in the other cycle, so both weights change together.
+  // The lookup reads the beam that steps in this cycle, before its step.
+  assign index_o = current.index;
+
+  // APERTURE FLAGS
+  // The second beam's flag of the coming sample is formed in the tick cycle and held for a
+  // period, the first beam's in the second cycle. The first flag changes at the start of
+  // the period and the second at the start of its second cycle, where the lookup needs the
+  // flag of the sample before to find an entry.
   logic [AP_INDEX_W-1:0] looked_index;
   logic [AP_RES_W-1:0] looked_residual;
   logic in_aperture;
-  logic active;
-  logic [APOD_W-1:0] entry;
-  logic [APOD_W-1:0] weight;
 
   assign looked_index = state_q[tick_i].index;
   assign looked_residual = state_q[tick_i].residual;
 
   always_comb begin
     in_aperture = !(looked_index == AP_EDGE && looked_residual != '0);
-    active = in_aperture && !dead_i;
-    entry = table_i[looked_index[6]?APOD_INDEX_W'(APOD_TABLE_LEN-1) : looked_index[5:0]];
-    if (!active) weight = '0;
-    else if (uniform_i) weight = UNIT_WEIGHT;
-    else weight = entry;
+    next_flag_o = in_aperture && !dead_i;
   end
-
-  logic [APOD_W-1:0] hold_weight_q;
-  logic hold_active_q;
 
   always_ff @(posedge clk_i) begin
     if (tick_i) begin
-      hold_weight_q <= weight;
-      hold_active_q <= active;
-    end else if (present_i) begin
-      weight_o[0] <= weight;
-      weight_o[1] <= hold_weight_q;
-      active_o <= {hold_active_q, active};
+      hold_flag_o <= next_flag_o;
+      flag_o[1]   <= hold_flag_o;
+    end else begin
+      flag_o[0] <= next_flag_o;
     end
   end
 
   // ASSERTIONS
   `LBF_ASSERT(a_drop_at_most_two, step_i && !stay_outside && drop_one < 0 |-> drop_two >= 0)
   `LBF_ASSERT(a_residual_below_width, step_i && next.index != AP_EDGE |-> next.residual < width_i)
+  `LBF_ASSERT(a_first_stays_active, present_i && flag_o[0] |-> next_flag_o)
+  `LBF_ASSERT(a_second_stays_active, present_i && flag_o[1] |-> hold_flag_o)
 
 endmodule

@@ -7,6 +7,8 @@ package lbf_apod_pkg;
   localparam int unsigned AP_RES_W = 30;  // residual, distance H and width W, 2^-15 sample
   localparam int unsigned AP_DIST_W = 40;  // D, 2^-24 sample
   localparam logic [AP_INDEX_W-1:0] AP_EDGE = 7'd64;
+  localparam int unsigned AP_PHASES = 4;  // refresh phases, datapath pairs per lookup
+  localparam int unsigned AP_PHASE_W = $clog2(AP_PHASES);
 
   typedef struct packed {
     logic [AP_RES_W-1:0] residual;

@@ -218,10 +218,12 @@ with phi = s mod 4:
   start of the second cycle of that period.
 
 Both reads use the index that the beam holds in that cycle, which is its index of sample s,
-so the index and the weight belong to the same sample. The unit also reads for s = -3 to
--1 (phases 1, 2 and 3) with the start state, which makes those reads the refresh in sample
-0 of their channel-beams. The flag that clears an inactive channel-beam's register comes
-from the same state.
+so the index and the weight belong to the same sample. Index 64 (outside, or exactly at
+the edge) reads T[63]. The unit also reads for s = -3 to -1 (phases 1, 2 and 3) with the
+start state, which makes those reads the refresh in sample 0 of their channel-beams. All
+weight registers are cleared in the tick cycle of period P0 - 8, when the flags of sample 0
+have settled, and a refresh loads only the register of a channel-beam that is active in
+sample s, so an inactive channel-beam reads 0.
 
 The entry weight T[63] loads at the other edge of the period: for the first beam at the
 start of period P0 + n_e, before its refresh read of that period, and for the second beam
@@ -229,7 +231,10 @@ at the start of the second cycle of P0 + n_e, unless its register was refreshed 
 start of that period. The lookup unit drives T[63] on the register inputs of the beam that
 is not being read, so the entry path needs no multiplexer per channel-beam. Every weight is
 therefore settled at the start of the second cycle, and the sum unit takes it at the end
-of that cycle. The aperture flags come from the recursion state as before. The line leaves
+of that cycle. The aperture flags come from the recursion state. The first beam's flag
+changes at the start of the period and the second beam's at the start of its second
+cycle, so that the second beam's flag of the sample before is still there when its entry
+is found. The line leaves
 the unit's queue in the tick cycle of its last sample, after the last read, so that the
 table of the line's bank stays selected for it.
 
@@ -253,6 +258,8 @@ Line timing
      - the initializer starts in the tick cycle
    * - P0 - 256 to P0 - 122
      - initializer runs
+   * - P0 - 8
+     - all weight registers cleared in the tick cycle
    * - P0 - 4 to P0
      - reads for refresh samples -3 to 0, so that every weight of sample 0 is in place
    * - P0 + n, n = 0 to N - 1
@@ -268,8 +275,8 @@ Reset
 Reset empties the line queue and clears ``ap_valid_o`` and ``ap_tag_o``. A line in
 progress or waiting is forgotten, and the unit stays idle until the next admit. The
 recursion state, the aperture flags and the weight registers are not reset. The
-initializer writes every state, and the reads in the four periods before sample 0 write
-every weight register, before a line uses them.
+initializer writes every state, and the clear in period P0 - 8 and the reads in the four
+periods before sample 0 set every weight register, before a line uses them.
 
 Assertions
 ----------
@@ -280,8 +287,10 @@ Assertions
 * ``ap_valid_o`` is high only in tick cycles, and the line's slot is valid while the unit
   works on it.
 * A channel-beam that is active in one sample of a line is active in the next, which the
-  weight registers rely on, since only a refresh clears them.
-* No refresh read is made while the initializer runs.
+  weight registers rely on, since only the clear before the line sets them to 0.
+* No refresh read and no clear happens while the initializer runs, and no register loads
+  in the cycle of the clear.
+* Each cycle reads for one beam, and at most one phase refreshes in it.
 
 Verification
 ------------

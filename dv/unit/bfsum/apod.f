@@ -3,5 +3,6 @@ rtl/lbf_pkg.sv
 rtl/lbf_apod_pkg.sv
 rtl/lbf_apod_init.sv
 rtl/lbf_apod_pair.sv
+rtl/lbf_apod_lookup.sv
 rtl/lbf_apod.sv
 dv/unit/bfsum/tb_apod.sv

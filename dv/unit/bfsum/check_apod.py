@@ -58,22 +58,42 @@ def distances(line, elem, channels):
     return h
 
 
-def expected(line, elem, table, n, channels, h):
-    width = (line["depth"] + n) * line["slope"]
-    out = {}
-    for c in range(channels):
-        dead = (line["dead"] >> c) & 1
-        row = []
-        for b in range(BEAMS):
-            if line["bank"] == SELFTEST:
-                active = int(not dead)
-                row.append((UNIT if active else 0, active))
-                continue
-            active = int(h[c, b] <= width and not dead)
-            index = 63 if width == 0 else min(63, (64 * int(h[c, b])) // width)
-            row.append((table[(line["bank"], index)] if active else 0, active))
-        out[c] = row
-    return out
+def refresh_phase(c, b):
+    return 2 * (c % 2) + b // 2
+
+
+def line_weights(line, table, channels, h):
+    """Flags and weights of every sample of a line, by the refresh rule."""
+    dead = np.array([(line["dead"] >> c) & 1 for c in range(channels)], dtype=bool)[:, None]
+    phase = np.array([[refresh_phase(c, b) for b in range(BEAMS)] for c in range(channels)])
+    selftest = line["bank"] == SELFTEST
+    entries = {} if selftest else {i: table[(line["bank"], i)] for i in range(64)}
+    lookup = np.array([UNIT] * 64 if selftest else [entries[i] for i in range(64)],
+                      dtype=np.int64)
+    held = np.zeros((channels, BEAMS), dtype=np.int64)
+    before = np.zeros((channels, BEAMS), dtype=bool)
+    out = []
+    stats = dict(edge_entries=0, stale=0)
+    for n in range(line["n"]):
+        if selftest:
+            active = np.broadcast_to(~dead, (channels, BEAMS))
+            index = np.full((channels, BEAMS), 63)
+        else:
+            width = (line["depth"] + n) * line["slope"]
+            active = (h <= width) & ~dead
+            index = (np.full((channels, BEAMS), 63) if width == 0
+                     else np.minimum(63, (64 * h) // width))
+        exact = lookup[index]
+        refresh = (phase == n % 4) | (n == 0)
+        entering = active & ~before & (n > 0) & ~refresh
+        held = np.where(refresh, np.where(active, exact, 0), held)
+        held = np.where(entering, lookup[63], held)
+        stats["edge_entries"] += int(entering.sum())
+        stats["stale"] += int((active & (held != exact)).sum())
+        weight = np.where(active, held, 0)
+        out.append((weight, active.astype(np.int64)))
+        before = active
+    return out, stats
 
 
 def main():
@@ -83,6 +103,7 @@ def main():
     position = 0
     active_seen = 0
     entries = double_drops = 0
+    edge_entries = stale = 0
     for number, line in enumerate(lines):
         if "reset" in line:
             continue
@@ -101,6 +122,9 @@ def main():
                     if value <= before:
                         drop = min(63, 64 * int(value) // before) - min(63, 64 * int(value) // after)
                         double_drops += int(drop == 2)
+        model, stats = line_weights(line, table, channels, h)
+        edge_entries += stats["edge_entries"]
+        stale += stats["stale"]
         for n in range(line["n"]):
             if position >= len(samples):
                 print(f"missing sample {n} of the line in slot {line['slot']}")
@@ -113,7 +137,9 @@ def main():
             if head != want_head:
                 errors += 1
                 print(f"tag mismatch: got {head}, expected {want_head}")
-            want = expected(line, elem, table, n, channels, h)
+            weight, active = model[n]
+            want = {c: [(int(weight[c, b]), int(active[c, b])) for b in range(BEAMS)]
+                    for c in range(channels)}
             for c in range(channels):
                 active_seen += sum(a for _, a in want[c])
                 if got["out"][c] != want[c]:
@@ -126,7 +152,9 @@ def main():
         print(f"{len(samples) - position} extra samples")
         errors += 1
     print(f"{len(lines)} lines, {position} samples, {active_seen} active channel-beam samples,"
-          f" {entries} aperture entries, {double_drops} double index steps, {errors} errors")
+          f" {entries} aperture entries, {double_drops} double index steps,"
+          f" {edge_entries} edge weights on entry, {stale} held weights off the exact entry,"
+          f" {errors} errors")
     return 1 if errors else 0
 
 

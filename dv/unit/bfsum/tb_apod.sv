@@ -56,15 +56,26 @@ module tb_apod
   end
 
   // TRACE
-  // Signed fields are written as unsigned codes and sign-extended by the checker.
+  // Signed fields are written as unsigned codes and sign-extended by the checker. The tag
+  // is taken in the tick cycle, the flags and weights in the second cycle of the period.
   int trace;
   string trace_name;
+  bit sample_due = 1'b0;
+  logic [PERIOD_W-1:0] sample_period;
+  lbf_tag_t sample_tag;
 
   always @(negedge clk) begin
-    if (rst_n && ap_valid) begin
+    if (!rst_n) begin
+      sample_due = 1'b0;
+    end else if (ap_valid) begin
       if (!tb.tick) $fatal(1, "ap_valid_o outside the tick cycle");
-      $fwrite(trace, "AP %0d %0d %0d %0d %0d\n", tb.period, ap_tag.slot, ap_tag.index,
-              ap_tag.first, ap_tag.last);
+      sample_due = 1'b1;
+      sample_period = tb.period;
+      sample_tag = ap_tag;
+    end else if (sample_due) begin
+      sample_due = 1'b0;
+      $fwrite(trace, "AP %0d %0d %0d %0d %0d\n", sample_period, sample_tag.slot, sample_tag.index,
+              sample_tag.first, sample_tag.last);
       for (int c = 0; c < NC; c++) begin
         $fwrite(trace, "A %0d", c);
         for (int b = 0; b < NUM_BEAMS; b++)
@@ -190,6 +201,8 @@ module tb_apod
 
   task automatic reset_in_line();
     while ($signed(free_period - tb.period) > int'(last_samples / 2)) @(posedge clk);
+    // Start the reset at the end of a period, so that its sample is whole in the trace.
+    while (tb.tick) @(posedge clk);
     $fwrite(trace, "RESET %0d\n", tb.period);
     rst_n <= 1'b0;
     repeat (4) @(posedge clk);
