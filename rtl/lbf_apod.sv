@@ -135,18 +135,22 @@ module lbf_apod
   end
 
   // REFRESH SCHEDULE
-  // Both reads of a cycle belong to refresh sample s = offset + 1 of the coming cycle: the
-  // second beam in the second cycle of period P0 + s - 1 and the first beam in the tick
-  // cycle of P0 + s. Samples -3 to N - 1 are read, the first four with the start state.
+  // The read of the coming cycle serves refresh sample s = offset + 1 of this cycle: the
+  // second beam in the second cycle of period P0 + s - 1, the first beam in the tick cycle
+  // of P0 + s. Samples -3 to N - 1 are read, and -3 to -1 read the start state as sample 0.
   localparam logic [PERIOD_W-1:0] EARLY_READS = PERIOD_W'(AP_PHASES - 1);
 
   logic read_window;
+  logic [AP_PHASE_W-1:0] read_phase;
   logic [AP_PHASE_W-1:0] read_phase_q;
   logic [AP_PHASES-1:0] refresh_first_q;
   logic [AP_PHASES-1:0] refresh_second_q;
   logic [AP_PHASES-1:0] enter_second_allowed;
 
-  assign read_window = cur_valid_q && offset_next + EARLY_READS < num_samples + EARLY_READS;
+  always_comb begin
+    read_window = cur_valid_q && offset_next + EARLY_READS < num_samples + EARLY_READS;
+    read_phase  = offset_next[AP_PHASE_W-1:0];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,10 +158,10 @@ module lbf_apod
       refresh_first_q <= '0;
       refresh_second_q <= '0;
     end else begin
-      read_phase_q <= offset_next[AP_PHASE_W-1:0];
+      read_phase_q <= read_phase;
       for (int j = 0; j < AP_PHASES; j++) begin
-        refresh_first_q[j] <= read_window && !tick && offset_next[AP_PHASE_W-1:0] == AP_PHASE_W'(j);
-        refresh_second_q[j] <= read_window && tick && offset_next[AP_PHASE_W-1:0] == AP_PHASE_W'(j);
+        refresh_first_q[j]  <= read_window && !tick && read_phase == AP_PHASE_W'(j);
+        refresh_second_q[j] <= read_window && tick && read_phase == AP_PHASE_W'(j);
       end
     end
   end

@@ -142,9 +142,11 @@ sample in the line:
 #. otherwise it is T[63].
 
 Sample 0 is a refresh sample of every channel-beam, so every weight of sample 0 is exact
-and no weight carries over from an earlier line. The weight of an active channel-beam is at
-most three samples old, and the aperture edge is exact, because a channel-beam never leaves
-the aperture within a line. A dead element is never active, so its weights are 0. A
+and no weight carries over from an earlier line. After that the index behind a weight is at
+most three samples old, except for the T[63] taken at an entry. The aperture edge is exact
+in every sample. The flag is exact, a channel-beam that is not active has weight 0, and one
+that has just entered has a table weight at once. A dead element is never active, so its
+weights are 0. A
 channel-beam muted by the delay generator is not known here and keeps its flag and weight,
 and the sum unit drops its contribution.
 
@@ -245,6 +247,32 @@ index moves. An exact lookup therefore needs 512 reads of 16 bits per period at 
 channels. At 63 two-input multiplexer cells per bit and read, with two reads per read port
 and period, that is about 258,000 cells before any register. One read per channel-beam
 every four samples needs a quarter of the read ports.
+
+The sizes below are Yosys generic cells (``synth -noabc``) at 128 channels with the
+hierarchy kept, from ``syn/apod_cells.ys``. The window lookup is the 64 lookup units and
+the line table select.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Flip-flops
+   * - one lookup unit (read port, input selects, eight weight registers)
+     - 1,232 (1,061 ``$_MUX_``)
+     - 128
+   * - 64 lookup units
+     - 78,848
+     - 8,192
+   * - line table select (bank, self-test edge entry)
+     - 1,040
+     - 0
+   * - one datapath pair (recursion state and aperture flags)
+     - 2,086
+     - 121
+   * - whole unit
+     - 647,261
+     - 40,549
 
 Line timing
 -----------
