@@ -1,0 +1,6 @@
+# Generic cell count of the aperture unit at 128 channels, hierarchy kept.
+# Run from the repository root: TMPDIR=/tmp yosys -q -s syn/apod_cells.ys
+read_slang --keep-hierarchy -f rtl/lbf.f --top lbf_apod -G NUM_CHANNELS=128
+hierarchy -top lbf_apod
+synth -noabc -top lbf_apod
+tee -o build/syn/apod_cells.txt stat
