@@ -73,7 +73,7 @@ def line_weights(line, table, channels, h):
     held = np.zeros((channels, BEAMS), dtype=np.int64)
     before = np.zeros((channels, BEAMS), dtype=bool)
     out = []
-    stats = dict(edge_entries=0, stale=0)
+    stats = dict(edge_entries=0, refresh_entries=0, stale=0)
     for n in range(line["n"]):
         if selftest:
             active = np.broadcast_to(~dead, (channels, BEAMS))
@@ -86,6 +86,7 @@ def line_weights(line, table, channels, h):
         exact = lookup[index]
         refresh = (phase == n % 4) | (n == 0)
         entering = active & ~before & (n > 0) & ~refresh
+        stats["refresh_entries"] += int((active & ~before & (n > 0) & refresh).sum())
         held = np.where(refresh, np.where(active, exact, 0), held)
         held = np.where(entering, lookup[63], held)
         stats["edge_entries"] += int(entering.sum())
@@ -103,7 +104,7 @@ def main():
     position = 0
     active_seen = 0
     entries = double_drops = 0
-    edge_entries = stale = 0
+    edge_entries = refresh_entries = stale = 0
     for number, line in enumerate(lines):
         if "reset" in line:
             continue
@@ -124,6 +125,7 @@ def main():
                         double_drops += int(drop == 2)
         model, stats = line_weights(line, table, channels, h)
         edge_entries += stats["edge_entries"]
+        refresh_entries += stats["refresh_entries"]
         stale += stats["stale"]
         for n in range(line["n"]):
             if position >= len(samples):
@@ -153,8 +155,12 @@ def main():
         errors += 1
     print(f"{len(lines)} lines, {position} samples, {active_seen} active channel-beam samples,"
           f" {entries} aperture entries, {double_drops} double index steps,"
-          f" {edge_entries} edge weights on entry, {stale} held weights off the exact entry,"
-          f" {errors} errors")
+          f" {edge_entries} entries between refreshes, {refresh_entries} entries on a refresh,"
+          f" {stale} held weights off the exact entry, {errors} errors")
+    # A trace that never takes the entry or holding paths cannot check the refresh rule.
+    if not (edge_entries and refresh_entries and stale):
+        print("the trace does not exercise every case of the refresh rule")
+        return 1
     return 1 if errors else 0
 
 
