@@ -329,7 +329,8 @@ slope of 0), start depths from the minimum, random window tables and dead masks,
 and the self-test bank, and lines that follow each other at exactly the gap G. It records
 the flags and weights in the second cycle of each sample's period. A NumPy script computes
 every flag and weight from the integer form and the refresh rule above and compares them and
-the tags.
+the tags. It also fails when the trace has no entry between refresh samples, no entry on a
+refresh sample or no held weight that differs from the exact one.
 
 .. list-table::
    :header-rows: 1
