@@ -6,7 +6,7 @@ FILELIST := rtl/lbf.f
 VLT      := rtl/lint/verilator.vlt
 SIZES    := 128 16
 
-.PHONY: all lint elab test formal mutants clean
+.PHONY: all lint elab test regress formal mutants clean
 
 all: lint elab test
 
@@ -27,6 +27,9 @@ elab:
 
 test:
 	python3 dv/run.py
+
+regress:
+	python3 dv/run.py --list dv/tests.txt --list dv/regress.txt
 
 formal:
 	@mkdir -p build/formal

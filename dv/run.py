@@ -104,12 +104,14 @@ def run_test(test, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("patterns", nargs="*", default=["*"])
-    parser.add_argument("--list", default=str(ROOT / "dv" / "tests.txt"))
+    parser.add_argument("--list", action="append",
+                        help="test list, may be given more than once (default dv/tests.txt)")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
 
-    tests = [t for t in parse_list(Path(args.list))
+    lists = args.list or [str(ROOT / "dv" / "tests.txt")]
+    tests = [t for path in lists for t in parse_list(Path(path))
              if any(fnmatch.fnmatch(t["name"], p) for p in args.patterns)]
     if not tests:
         sys.exit("no test matches")
