@@ -206,6 +206,24 @@ def aperture(elem_x, elem_z, entry, start_depth, aperture_slope):
     return inside, index
 
 
+def refreshed_weight(table, active, index):
+    """Weights [channel, beam, n] under the staggered refresh of the aperture unit.
+
+    A channel-beam re-reads the table in sample 0 and in every sample n with
+    n mod 4 = 2 (c mod 2) + floor(b / 2), and holds the weight in between. After it enters
+    the aperture it uses the edge entry T[63] until its first refresh inside.
+    """
+    channels, beams, num = active.shape
+    phase = 2 * (np.arange(channels)[:, None] % 2) + np.arange(beams)[None, :] // 2
+    n = np.arange(num)[None, None, :]
+    phase = phase[..., None]
+    last = np.where(n >= phase, n - (n - phase) % 4, 0)
+    held_active = np.take_along_axis(active, last, axis=2)
+    held_index = np.take_along_axis(index, last, axis=2)
+    inside_weight = np.where(held_active, table[held_index], table[63])
+    return np.where(active, inside_weight, 0)
+
+
 # INTERPOLATE AND SUM
 def _lagrange_row(phase):
     from fractions import Fraction
@@ -270,7 +288,7 @@ def run_line(bank, line, samples, fire_row, fire_period=1 << 20, dead_mask=0):
     inside, index = aperture(elem_x, elem_z, entry, bank.start_depth, bank.aperture_slope)
     dead = np.array([(dead_mask >> c) & 1 for c in range(num_channels)], dtype=bool)
     active = inside & ~dead[:, None, None]
-    weight = np.where(active, table[index], 0)
+    weight = refreshed_weight(table, active, index)
 
     # Windows [channel, 8, n] of positions m - 3 + j after the fire
     num = entry.num_samples
