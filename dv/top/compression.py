@@ -93,7 +93,8 @@ def check(work):
             reference, _ = t.backend.ddc(model.sums, entry["decimation"], bank.gain,
                                          bank.nco_step, bank.output_shift)
             peak = np.abs(model.sums).max()
-            bound = ((256 + peak / 4096) * (612 / 512) ** stages) / 2 ** bank.output_shift + 2
+            spread = np.abs(t.backend.halfband_taps()).sum()
+            bound = ((256 + peak / 4096) * spread ** stages) / 2 ** bank.output_shift + 2
         else:
             taps = np.array(expect["taps"])
             discard = entry["discard"]

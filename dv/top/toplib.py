@@ -53,7 +53,7 @@ PRI_MIN = 1280
 FFT_CYCLES = 142
 FILTER_CYCLES = 7
 REORDER_CYCLES = 120
-DDC_PERIODS = 41
+DDC_PERIODS = 72
 
 
 def header_period(fire, discard):

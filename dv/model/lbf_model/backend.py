@@ -166,7 +166,17 @@ def compress(sums, num_samples, discard, partitions, spectra):
 
 
 # DEPTH GAIN, NCO AND DECIMATION
-HALFBAND = {0: 256, 1: 150, 2: 0, 3: -25, 4: 0, 5: 3}
+HALFBAND = {0: 32768, 1: 20169, 3: -5108, 5: 1716, 7: -466, 9: 73}  # even offsets are zero
+HALFBAND_SHIFT = 16
+HALFBAND_REACH = max(HALFBAND)
+
+
+def halfband_taps():
+    """The halfband impulse response h[-9] to h[9] as exact fractions of 1."""
+    taps = np.zeros(2 * HALFBAND_REACH + 1)
+    for j, value in HALFBAND.items():
+        taps[HALFBAND_REACH + j] = taps[HALFBAND_REACH - j] = value / (1 << HALFBAND_SHIFT)
+    return taps
 
 
 def quarter_wave():
@@ -178,17 +188,28 @@ def quarter_wave():
 
 
 QUARTER = quarter_wave()
+SLOPE = np.array([round(512 * math.pi * d) for d in range(-8, 8)], dtype=np.int64)  # K[d + 8]
 
 
-def nco_sin(u):
+def table_sin(u):
     u = np.asarray(u) % 4096
     q, r = u >> 10, u % 1024
     return np.select([q == 0, q == 1, q == 2, q == 3],
                      [QUARTER[r], QUARTER[1024 - r], -QUARTER[r], -QUARTER[1024 - r]])
 
 
-def nco_cos(u):
-    return nco_sin((np.asarray(u) + 1024) % 4096)
+def table_cos(u):
+    return table_sin((np.asarray(u) + 1024) % 4096)
+
+
+def nco(phase):
+    """cos and sin codes of 16-bit phases: table value and first-order residue correction."""
+    phase = np.asarray(phase, dtype=np.int64)
+    u = ((phase + 8) >> 4) % 4096
+    d = ((phase + 8) % 16) - 8
+    s, c = table_sin(u), table_cos(u)
+    k = SLOPE[d + 8]
+    return c - ((s * k + (1 << 23)) >> 24), s + ((c * k + (1 << 23)) >> 24)
 
 
 def depth_gain(num_samples, table):
@@ -196,20 +217,22 @@ def depth_gain(num_samples, table):
     n = np.arange(num_samples)
     k, f = n >> 7, n % 128
     upper = np.where(k < 63, table[np.minimum(k + 1, 63)], table[63])
-    return np.where(k < 63, table[k] + (((upper - table[k]) * f) >> 7), table[63])
+    return np.where(k < 63, table[k] + (((upper - table[k]) * f + 64) >> 7), table[63])
 
 
 def halfband(v):
     """One decimating stage, zero-padded at both ends."""
     count = len(v)
-    padded = np.concatenate([np.zeros(5, dtype=np.int64), v, np.zeros(6, dtype=np.int64)])
+    reach = HALFBAND_REACH
+    padded = np.concatenate([np.zeros(reach, dtype=np.int64), v,
+                             np.zeros(reach + 1, dtype=np.int64)])
     m = np.arange(count // 2)
     acc = np.zeros(count // 2, dtype=np.int64)
-    for j in range(-5, 6):
-        coefficient = HALFBAND[abs(j)]
-        if coefficient:
-            acc += coefficient * padded[2 * m - j + 5]
-    return (acc + 256) >> 9
+    for j, coefficient in HALFBAND.items():
+        acc += coefficient * padded[2 * m - j + reach]
+        if j:
+            acc += coefficient * padded[2 * m + j + reach]
+    return (acc + (1 << (HALFBAND_SHIFT - 1))) >> HALFBAND_SHIFT
 
 
 def ddc(rf, decimation_code, gain_table, nco_step, output_shift):
@@ -219,8 +242,7 @@ def ddc(rf, decimation_code, gain_table, nco_step, output_shift):
     gain = depth_gain(num_samples, gain_table)
     n = np.arange(num_samples, dtype=np.int64)
     phase = (n * (nco_step & 0xFFFF)) % (1 << 16)
-    u = ((phase + 8) >> 4) % 4096
-    cos, sin = nco_cos(u), nco_sin(u)
+    cos, sin = nco(phase)
     outputs = []
     saturated = False
     for beam in range(4):

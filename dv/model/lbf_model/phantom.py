@@ -47,6 +47,33 @@ def pulse_support(frequency=5e6 / 32e6, cycles=2.0):
     return 6.0 * cycles / (frequency * 2.0 * math.pi) * math.sqrt(2.0)
 
 
+@dataclass
+class Chirp:
+    """Hann-windowed linear chirp from the arrival on, frequencies in cycles per sample.
+
+    At integer t this is w[t] cos(2 pi phi[t]) with phi the cumulative sum of the
+    frequency up to and including t and w = numpy.hanning(length + 2)[1:-1].
+    """
+    length: int = 512
+    start: float = 2e6 / 32e6
+    stop: float = 8e6 / 32e6
+
+    def __call__(self, t):
+        t = np.asarray(t, dtype=np.float64)
+        rate = (self.stop - self.start) / self.length
+        phase = 2.0 * math.pi * (self.start * (t + 1.0) + 0.5 * rate * t * (t + 1.0))
+        window = 0.5 - 0.5 * np.cos(2.0 * math.pi * (t + 1.0) / (self.length + 1))
+        inside = (t > -1.0) & (t < self.length)
+        return np.where(inside, window * np.cos(phase), 0.0)
+
+    @property
+    def support(self):
+        return -1.0, float(self.length)
+
+    def samples(self):
+        return self(np.arange(self.length))
+
+
 def target_on_beam(beam, r, amplitude=0.5):
     ox, oz = beam.origin
     ux, uz = beam.direction
@@ -54,21 +81,30 @@ def target_on_beam(beam, r, amplitude=0.5):
 
 
 def echoes(array, targets, transmit, num_periods, fire_period=0, noise=0.0, seed=1,
-           frequency=5e6 / 32e6, cycles=2.0):
-    """Lane values in full-scale units, [period, channel], before the ADC."""
+           frequency=5e6 / 32e6, cycles=2.0, waveform=None):
+    """Lane values in full-scale units, [period, channel], before the ADC.
+
+    waveform replaces the burst by any callable of the time after the arrival with a
+    support (first, last) in samples, such as a Chirp.
+    """
     ex, ez = array.position
     signal = np.zeros((num_periods, array.num_elements))
     t = np.arange(num_periods, dtype=np.float64)
     support = pulse_support(frequency, cycles)
+    if waveform is None:
+        span = (-support, support)
+        shape = lambda x: pulse(x, frequency, cycles)  # noqa: E731
+    else:
+        span = waveform.support
+        shape = waveform
     for target in targets:
         receive = np.hypot(target.x - ex, target.z - ez)
         arrival = fire_period + transmit.arrival(target.x, target.z) + receive
         for c in range(array.num_elements):
-            lo = max(0, int(arrival[c] - support))
-            hi = min(num_periods, int(arrival[c] + support) + 2)
+            lo = max(0, int(arrival[c] + span[0]))
+            hi = min(num_periods, int(arrival[c] + span[1]) + 2)
             if lo < hi:
-                signal[lo:hi, c] += target.amplitude * pulse(t[lo:hi] - arrival[c],
-                                                             frequency, cycles)
+                signal[lo:hi, c] += target.amplitude * shape(t[lo:hi] - arrival[c])
     if noise:
         signal += noise * np.random.default_rng(seed).standard_normal(signal.shape)
     return signal
