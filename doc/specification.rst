@@ -219,6 +219,68 @@ while it runs.
 The self-test unit is not built in this release. The request bit is reserved and
 ``post_en_i`` is ignored.
 
+Numerical accuracy
+------------------
+
+The numerical target is measured on the 16-bit I/Q that leaves the block. The measurement
+compares the I/Q of a line with a double-precision computation of the same chain from the
+same beam sums, and it is defined once here.
+
+* Echo: a point echo of the 512-tap Hann-windowed linear chirp c[n] = w[n] cos(2 pi
+  phi[n]), n = 0 to 511, where phi[n] is the cumulative sum of 0.0625 + 0.1875 n / 512
+  cycles per sample (2 to 8 MHz at 32 MSa/s) up to and including n, and w[n] is the
+  Hann window of 514 points without its two end zeros (``numpy.hanning(514)[1:-1]``).
+* Filter: the matched filter h[n] = 0.9 c[511 - n] / (sum of c[n]^2), loaded as four
+  partitions of 128 taps (H_p[k] = round(2^14 DFT256 of partition p zero-padded to 256
+  points), both parts rounded half up). A full-scale echo compresses to 90% of the beam-sum
+  full scale.
+* Line: N = 2,048 samples, D = 511, the echo starting at beam-sum sample 1,000 of the line
+  on every beam, so the compressed peak falls on RF sample 1,000.
+* Back end: gain entries G[k] = 3,000 + 37 k, ``NCO_STEP`` 10,247 and the smallest
+  ``OUTPUT_SHIFT`` at which no I/Q value saturates (7 for a full-scale echo at the beam
+  sums), at decimation 2, 4 and 8.
+* Reference: the linear convolution of each beam's sums with h in double precision, the
+  first D outputs discarded, multiplied by the straight-line gain curve through G[k] / 2^12
+  (no rounding), by exp(-j 2 pi n ``NCO_STEP`` / 2^16), filtered by the halfband stages of
+  :doc:`spec/ddc` with h[j] / 2^16 and zero padding, the even samples kept, and divided
+  by 2^``OUTPUT_SHIFT``, with no rounding or saturation anywhere.
+* Figure: for each beam, the peak power max |r[m]|^2 of the reference r over the line's
+  M = N / dec outputs, divided by the mean error power of the M outputs,
+  mean |y[m] - r[m]|^2, where y is the I/Q seen. The figure is the worst beam, in dB, and
+  the target is at least 66 dB at every decimation.
+
+Full scale is the largest echo that saturates no stage. The stages saturate at these
+points:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stage
+     - Saturation
+   * - Ingest
+     - the 12-bit code range, [-2,048, 2,047], after offset removal
+   * - Beam sum
+     - 24 bits, [-2^23, 2^23 - 1]. A full-scale in-phase echo at unit weight reaches at
+       most 327,675 / 8 per channel (655,350 at 16 channels, 5,242,800 at 128), so through the
+       front end the ADC range is reached first at both sizes.
+   * - Forward FFT
+     - 24-bit output. The 1/256 scaling keeps the chirp echo of two full-scale beams at about
+       0.15 of it.
+   * - Spectral filter
+     - 24-bit output per bin
+   * - Inverse FFT
+     - 24-bit output, a compressed RF peak of 2^23. With the filter above the compressed
+       peak is 0.9 of the echo, so the beam-sum range is reached first.
+   * - Gain, NCO mixing, halfbands
+     - none, the words grow instead (28, 28, 29, 30, 31 bits)
+   * - Output
+     - 16 bits after ``OUTPUT_SHIFT``
+
+So an echo fed as beam sums is full scale at an amplitude of 2^23 - 1 at the beam sums,
+and an echo through the front end is full scale at the ADC range on every channel. The
+error budget of the chain, stage by stage, is in :doc:`spec/ddc`.
+
 Unit sections
 -------------
 

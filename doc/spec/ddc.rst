@@ -57,17 +57,21 @@ Depth gain
 The 64 gain entries G[0] to G[63] (u4.12) are spread over the line in segments of 128
 samples. With k = n >> 7 and f = n mod 128,
 
-* g(n) = G[k] + (((G[k+1] - G[k]) * f) >> 7) for k < 63,
+* g(n) = G[k] + ((((G[k+1] - G[k]) * f) + 64) >> 7) for k < 63,
 * g(n) = G[63] for k = 63.
 
-g(n) always lies between G[k] and G[k+1], so it stays a 16-bit unsigned value.
+g(n) always lies between G[k] and G[k+1], so it stays a 16-bit unsigned value. It is the
+straight line through the entries, rounded to the nearest code.
 The gained sample is a = (x * g(n) + 2^11) >> 12. It fits 28 bits without saturation.
 
 NCO
 ~~~
 
 The phase of sample n is p(n) = (n * ``NCO_STEP``) mod 2^16, so it restarts at every line.
-It is quantized to 12 bits with rounding, u = ((p(n) + 8) >> 4) mod 4,096.
+It is split into a 12-bit table phase u and a signed residue d:
+
+* u = ((p(n) + 8) >> 4) mod 4,096,
+* d = ((p(n) + 8) mod 16) - 8, in [-8, 7].
 
 The table holds the quarter wave Q[i] = round(32,767 sin(2 pi i / 4,096)) for i = 0 to
 1,024 (round half away from zero). With quadrant q = u >> 10 and r = u mod 1,024:
@@ -86,24 +90,35 @@ The table holds the quarter wave Q[i] = round(32,767 sin(2 pi i / 4,096)) for i 
    * - 3
      - -Q[1,024 - r]
 
-and C(u) = S((u + 1,024) mod 4,096). The table is the generated package
-``lbf_ddc_table_pkg``, written by ``rtl/gen/lbf_ddc_tables.py``.
+and C(u) = S((u + 1,024) mod 4,096). The residue d is worth 2 pi d / 2^16 radians, and a
+first-order correction brings the table values to the full 16-bit phase. With the slope
+K[d] = round(512 pi d) (K[-8] = -12,868, K[-1] = -1,608, K[1] = 1,608, K[7] = 11,259):
+
+* sin(n) = S(u) + ((C(u) * K[d] + 2^23) >> 24),
+* cos(n) = C(u) - ((S(u) * K[d] + 2^23) >> 24).
+
+Both stay within [-32,767, 32,767] for every phase. Over all 65,536 phases their error
+against 32,767 sin and 32,767 cos of 2 pi p / 2^16 is at most 0.99 LSB and 0.41 LSB RMS
+(95.1 dB below the amplitude), against 25.6 LSB and 10.3 LSB RMS for the table alone.
+The quarter wave and K are the generated package ``lbf_ddc_table_pkg``, written by
+``rtl/gen/lbf_ddc_tables.py``.
 
 Mixing
 ~~~~~~
 
 The baseband sample is (a cos - j a sin), rounded back to 28 bits:
 
-* i1 = (a * C(u) + 2^14) >> 15,
-* q1 = (a * (-S(u)) + 2^14) >> 15.
+* i1 = (a * cos(n) + 2^14) >> 15,
+* q1 = (a * (-sin(n)) + 2^14) >> 15.
 
 Both fit 28 bits without saturation.
 
 Halfband stages
 ~~~~~~~~~~~~~~~
 
-All three stages use the same 11-tap maximally flat halfband filter, with integer
-coefficients over 512:
+All three stages use the same 19-tap equiripple halfband filter, with integer coefficients
+over 2^16. The taps at even offsets other than 0 are zero, and the odd taps sum to 2^14,
+so the DC gain is exactly 1:
 
 .. list-table::
    :header-rows: 1
@@ -111,28 +126,65 @@ coefficients over 512:
    * - Tap offset j
      - 0
      - ±1
-     - ±2, ±4
      - ±3
      - ±5
+     - ±7
+     - ±9
+     - ±2, ±4, ±6, ±8
    * - h[j]
-     - 256
-     - 150
+     - 32,768
+     - 20,169
+     - -5,108
+     - 1,716
+     - -466
+     - 73
      - 0
-     - -25
-     - 3
 
 Stage s (s = 1, 2, 3) works on the sequence v[k] of its input, which is the mixer output
 for stage 1 and the output of stage s - 1 otherwise. I and Q of each beam are filtered
 separately. The stage filters when the line's decimation is at least 2^s (decimation code
 at least s) and passes its input through otherwise.
 
-* Filtering: w[m] = (sum over j of h[j] v[2m - j] + 256) >> 9, for m = 0 to K/2 - 1,
+* Filtering: w[m] = (sum over j of h[j] v[2m - j] + 2^15) >> 16, for m = 0 to K/2 - 1,
   where K is the stage's input count and v[k] = 0 for k < 0 and k >= K.
 * Passing: w[k] = v[k].
 
-The stage output grows by one bit (29, 30 and 31 bits), so nothing saturates inside the
-chain. Output m of the line is y[m] = w3[m], and it belongs to RF sample dec * m: the
-filters are centred and the chain keeps the even-indexed sample of every decimating stage.
+The sum of the tap magnitudes is 1.34, so the stage output grows by one bit (29, 30 and
+31 bits) and nothing saturates inside the chain. Output m of the line is y[m] = w3[m], and
+it belongs to RF sample dec * m: the filters are centred and the chain keeps the
+even-indexed sample of every decimating stage.
+
+Frequency response
+~~~~~~~~~~~~~~~~~~
+
+The passband is |f| <= fs_out / 4, half of the output rate fs_out = 32 MSa/s / dec. The
+figures below are computed from the integer coefficients and checked by ``ddc_response``.
+Alias rejection is the energy of every input band that folds onto a passband frequency,
+summed over the bands, relative to the gain at that frequency, at the worst passband
+frequency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decimation
+     - Passband ripple
+     - Alias rejection over the passband
+     - Required
+   * - 2
+     - ±0.0005 dB
+     - 85.4 dB
+     - 75 dB
+   * - 4
+     - ±0.0006 dB
+     - 83.7 dB
+     - 75 dB
+   * - 8
+     - -0.0008 dB to +0.0001 dB
+     - 82.4 dB
+     - 75 dB
+
+One stage alone attenuates 0.375 to 0.5 of its input rate by at least 85.4 dB. The 75 dB
+requirement keeps folded energy 9 dB below the 66 dB floor of the numerical target.
 
 Output
 ~~~~~~
@@ -154,26 +206,29 @@ Like every period-rate stream, ``iq_valid_o`` is high in the first cycle of a pe
 the data holds for the period.
 
 If RF sample 0 of the line entered in period t0, output m leaves in period
-t0 + dec * m + 41. The 41 periods are the same for every decimation, so a line's output
+t0 + dec * m + 72. The 72 periods are the same for every decimation, so a line's output
 never overtakes the previous line's. Because RF samples of a line are contiguous, the
 outputs of a line are spaced exactly dec periods apart. With the framer timing of
 :doc:`framer`, output m of a line fired in period F leaves in period
-F + L_MAX + 506 + D + dec * m.
+F + L_MAX + 537 + D + dec * m.
 
 Implementation
 --------------
 
 We keep each stage as a shift register that advances once per period, whether or not a
-sample arrives. Stage s has 10 x 2^(s-1) + 1 positions and taps every 2^(s-1) positions
+sample arrives. Stage s has 18 x 2^(s-1) + 1 positions and taps every 2^(s-1) positions
 around its centre, so a sample reaches the centre a fixed time after it enters and the
 filter output needs no flush. Every position carries a valid bit and a line parity bit
 that flips at each line's first sample. A tap is used only when its position is valid and
 has the centre's parity, which implements the zero padding at both line ends. A stage
-that passes its input takes the centre position, which gives the same delay as filtering.
+that passes its input takes the centre position through the same pipeline, which gives
+the same delay as filtering.
 
 The gain and mixer multipliers are shared between beams 0 and 1 in one cycle and beams 2
-and 3 in the next. The halfband coefficients are constants, so their products are
-shift-and-add networks.
+and 3 in the next. Each halfband stage has constant multipliers for four of its eight
+I/Q channels and serves beams 0 and 1 in the second cycle of a period and beams 2 and 3
+in the next first cycle. The NCO computes its correction in the first cycle of the period
+after the table read.
 
 .. list-table:: Latency, in periods after the RF sample arrives
    :header-rows: 1
@@ -183,8 +238,8 @@ shift-and-add networks.
    * - stage 1 shift register
      - 2
    * - stage 2 shift register
-     - 8 (centre at 7)
+     - 13 (centre of stage 1 at 11)
    * - stage 3 shift register
-     - 19 (centre of stage 2 at 18)
+     - 33 (centre of stage 2 at 31)
    * - output register
-     - 41 (centre of stage 3 at 39, rounding at 40)
+     - 72 (centre of stage 3 at 69, rounding at 71)
