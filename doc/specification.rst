@@ -235,7 +235,8 @@ same beam sums, and it is defined once here.
   points), both parts rounded half up). A full-scale echo compresses to 90% of the beam-sum
   full scale.
 * Line: N = 2,048 samples, D = 511, the echo starting at beam-sum sample 1,000 of the line
-  on every beam, so the compressed peak falls on RF sample 1,000.
+  on every beam (with signs +, -, +, - on beams 0 to 3), so the compressed peak falls on
+  RF sample 1,000.
 * Back end: gain entries G[k] = 3,000 + 37 k, ``NCO_STEP`` 10,247 and the smallest
   ``OUTPUT_SHIFT`` at which no I/Q value saturates (7 for a full-scale echo at the beam
   sums), at decimation 2, 4 and 8.

@@ -24,13 +24,14 @@ module lbf_ddc_halfband
 
   `include "lbf_assert.svh"
 
+  localparam int unsigned HALF = NUM_CHANNELS / 2;  // channels served per cycle
   localparam int unsigned STRIDE = 1 << (STAGE - 1);
-  localparam int unsigned CENTER = 5 * STRIDE;
+  localparam int unsigned CENTER = (2 * HALFBAND_PAIRS - 1) * STRIDE;
   localparam int unsigned LENGTH = 2 * CENTER + 1;
   localparam int unsigned ACC_W = OUT_W + HALFBAND_SHIFT + 1;
 
-  if (HALFBAND_TAP2 != 0 || HALFBAND_TAP4 != 0) begin : gen_bad_taps
-    $error("the halfband taps at even offsets must be zero");
+  if (HALFBAND_CENTER != (1 << (HALFBAND_SHIFT - 1))) begin : gen_bad_center
+    $error("the halfband centre tap must be one half");
   end
 
   // SHIFT REGISTER
@@ -71,75 +72,116 @@ module lbf_ddc_halfband
     end
   end
 
-  logic signed [IN_W:0] pair[NUM_CHANNELS][3];  // offsets 1, 3, 5
+  // TAP PAIRS
+  // Channels 0 to 3 (beams 0 and 1) are served in the second cycle of the period and
+  // channels 4 to 7 in the next tick cycle, while the shift register holds still.
+  logic signed [IN_W-1:0] center[HALF];
+  logic signed [  IN_W:0] pair  [HALF] [HALFBAND_PAIRS];
+
   always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      for (int t = 0; t < 3; t++) begin
+    for (int i = 0; i < HALF; i++) begin
+      int c;
+      c = tb_i.tick ? i + HALF : i;
+      center[i] = $signed(data_q[CENTER][c]);
+      for (int t = 0; t < HALFBAND_PAIRS; t++) begin
         logic signed [IN_W:0] newer, older;
         newer = use_tap[CENTER-(2*t+1)*STRIDE] ?
             (IN_W + 1)'($signed(data_q[CENTER-(2*t+1)*STRIDE][c])) : '0;
         older = use_tap[CENTER+(2*t+1)*STRIDE] ?
             (IN_W + 1)'($signed(data_q[CENTER+(2*t+1)*STRIDE][c])) : '0;
-        pair[c][t] = newer + older;
+        pair[i][t] = newer + older;
       end
     end
   end
 
-  // PRODUCTS
-  logic filter;
+  // CONTROL
+  logic filter, filter_q;
   lbf_tag_t center_tag;
   logic next_last;
+  logic pending_valid_q, pending_parity_q;
+  lbf_tag_t pending_tag_q;
 
   assign center_tag = tag_q[CENTER];
   assign filter = (desc_i[center_tag.slot].entry.decimation >= lbf_dec_e'(STAGE));
   assign next_last = use_tap[CENTER-STRIDE] && tag_q[CENTER-STRIDE].last;
 
-  logic signed [ACC_W-1:0] term_q  [NUM_CHANNELS] [4];  // centre, offsets 1, 3, 5
-  logic signed [ IN_W-1:0] center_q[NUM_CHANNELS];
-  logic result_valid_q, result_filter_q, result_parity_q;
-  lbf_tag_t result_tag_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      result_valid_q <= 1'b0;
+      pending_valid_q <= 1'b0;
     end else if (!tb_i.tick) begin
-      result_valid_q <= valid_q[CENTER] && (!filter || !center_tag.index[0]);
+      pending_valid_q <= valid_q[CENTER] && (!filter || !center_tag.index[0]);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!tb_i.tick) begin
-      result_filter_q <= filter;
-      result_parity_q <= parity_q[CENTER];
-      result_tag_q    <= center_tag;
+      filter_q         <= filter;
+      pending_parity_q <= parity_q[CENTER];
+      pending_tag_q    <= center_tag;
       if (filter) begin
-        result_tag_q.index <= center_tag.index >> 1;
-        result_tag_q.last  <= next_last;
-      end
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        center_q[c]  <= $signed(data_q[CENTER][c]);
-        term_q[c][0] <= ACC_W'(HALFBAND_TAP0) * ACC_W'($signed(data_q[CENTER][c]));
-        term_q[c][1] <= ACC_W'(HALFBAND_TAP1) * ACC_W'(pair[c][0]);
-        term_q[c][2] <= ACC_W'(HALFBAND_TAP3) * ACC_W'(pair[c][1]);
-        term_q[c][3] <= ACC_W'(HALFBAND_TAP5) * ACC_W'(pair[c][2]);
+        pending_tag_q.index <= center_tag.index >> 1;
+        pending_tag_q.last  <= next_last;
       end
     end
   end
 
-  // SUM
-  // The sum is formed in the tick cycle and taken by the next stage at its end.
+  // PRODUCTS
+  logic signed [ACC_W-1:0] term_q  [HALF] [HALFBAND_PAIRS];
+  logic signed [ IN_W-1:0] center_q[HALF];
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < HALF; i++) begin
+      center_q[i] <= center[i];
+      for (int t = 0; t < HALFBAND_PAIRS; t++) begin
+        term_q[i][t] <= ACC_W'(HALFBAND_ODD[t]) * ACC_W'(pair[i][t]);
+      end
+    end
+  end
+
+  // SUMS
+  // The low half is summed in the tick cycle and the high half in the next cycle.
+  logic signed [OUT_W-1:0] result[HALF];
+
   always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
+    for (int i = 0; i < HALF; i++) begin
       logic signed [ACC_W-1:0] sum;
-      sum = term_q[c][0] + term_q[c][1] + term_q[c][2] + term_q[c][3] +
-          ACC_W'(1 << (HALFBAND_SHIFT - 1));
-      out_data_o[c] = result_filter_q ? OUT_W'(sum >>> HALFBAND_SHIFT) : OUT_W'(center_q[c]);
+      sum = (ACC_W'(center_q[i]) <<< (HALFBAND_SHIFT - 1)) + ACC_W'(1 << (HALFBAND_SHIFT - 1));
+      for (int t = 0; t < HALFBAND_PAIRS; t++) sum += term_q[i][t];
+      result[i] = filter_q ? OUT_W'(sum >>> HALFBAND_SHIFT) : OUT_W'(center_q[i]);
     end
   end
 
-  assign out_valid_o  = result_valid_q && tb_i.tick;
-  assign out_parity_o = result_parity_q;
-  assign out_tag_o    = result_tag_q;
+  // OUTPUT
+  logic signed [OUT_W-1:0] low_q[HALF];
+  logic signed [OUT_W-1:0] out_q[NUM_CHANNELS];
+  logic out_valid_q, out_parity_q;
+  lbf_tag_t out_tag_q;
+
+  always_ff @(posedge clk_i) begin
+    if (tb_i.tick) begin
+      low_q <= result;
+    end else begin
+      for (int i = 0; i < HALF; i++) begin
+        out_q[i]      <= low_q[i];
+        out_q[i+HALF] <= result[i];
+      end
+      out_parity_q <= pending_parity_q;
+      out_tag_q    <= pending_tag_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (!tb_i.tick) begin
+      out_valid_q <= pending_valid_q;
+    end
+  end
+
+  assign out_valid_o  = out_valid_q && tb_i.tick;
+  assign out_parity_o = out_parity_q;
+  assign out_tag_o    = out_tag_q;
+  assign out_data_o   = out_q;
 
   logic unused_period;
   assign unused_period = ^tb_i.period;

@@ -1,6 +1,7 @@
 // Depth gain and NCO mixing of the four RF beams to complex baseband.
 module lbf_ddc_mix
   import lbf_pkg::*;
+  import lbf_ddc_table_pkg::*;
 #(
     localparam int unsigned NUM_CHANNELS = 2 * NUM_BEAMS,  // I and Q of every beam
     localparam int unsigned MIX_W = 28
@@ -34,7 +35,7 @@ module lbf_ddc_mix
   logic bank;
   logic [GAIN_INDEX_W-1:0] segment;
   logic [GAIN_W-1:0] gain_lo, gain_hi;
-  logic [15:0] nco_step;
+  logic [NCO_STEP_W-1:0] nco_step;
 
   assign desc = desc_i[rf_tag_i.slot];
   assign selftest = (desc.bank == BANK_SELFTEST);
@@ -83,12 +84,14 @@ module lbf_ddc_mix
   // GAIN INTERPOLATION AND NCO
   logic signed [GAIN_W:0] step;
   logic signed [GAIN_W+SEGMENT_W+1:0] slope;
+  logic signed [GAIN_W+SEGMENT_W+1:0] slope_rounded;
   logic [GAIN_W-1:0] gain;
   logic signed [15:0] nco_cos, nco_nsin;
 
-  assign step  = $signed({1'b0, gain_hi_q}) - $signed({1'b0, gain_lo_q});
+  assign step = $signed({1'b0, gain_hi_q}) - $signed({1'b0, gain_lo_q});
   assign slope = step * $signed({1'b0, fraction_q});
-  assign gain  = gain_lo_q + GAIN_W'(slope >>> SEGMENT_W);
+  assign slope_rounded = slope + (GAIN_W + SEGMENT_W + 2)'(1 << (SEGMENT_W - 1));
+  assign gain = gain_lo_q + GAIN_W'(slope_rounded >>> SEGMENT_W);
 
   lbf_ddc_nco u_nco (
       .clk_i  (clk_i),
@@ -139,7 +142,6 @@ module lbf_ddc_mix
 
   logic valid2_q, parity2_q;
   lbf_tag_t tag2_q;
-  logic signed [15:0] cos2_q, nsin2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,15 +156,14 @@ module lbf_ddc_mix
       gained_lo_q <= gained;
       parity2_q   <= parity1_q;
       tag2_q      <= tag1_q;
-      cos2_q      <= nco_cos;
-      nsin2_q     <= nco_nsin;
     end else begin
       gained_hi_q <= gained;
     end
   end
 
   // MIXING
-  // Beams 0 and 1 are mixed in the second cycle and beams 2 and 3 in the next tick cycle.
+  // Beams 0 and 1 are mixed in the second cycle and beams 2 and 3 in the next tick cycle,
+  // both with the NCO values that it registered at the end of the tick cycle before.
   logic signed [MIX_W-1:0] mix_in[2];
   logic signed [MIX_W-1:0] mixed[4];  // I and Q of two beams
   logic signed [MIX_W-1:0] mixed_lo_q[4];
@@ -170,8 +171,8 @@ module lbf_ddc_mix
   for (genvar k = 0; k < 2; k++) begin : gen_mix
     logic signed [MIX_PROD_W-1:0] product_i, product_q;
     assign mix_in[k] = tb_i.tick ? gained_hi_q[k] : gained_lo_q[k];
-    assign product_i = mix_in[k] * cos2_q;
-    assign product_q = mix_in[k] * nsin2_q;
+    assign product_i = mix_in[k] * nco_cos;
+    assign product_q = mix_in[k] * nco_nsin;
     assign mixed[2*k] = MIX_W'((product_i + MIX_PROD_W'(1 << 14)) >>> 15);
     assign mixed[2*k+1] = MIX_W'((product_q + MIX_PROD_W'(1 << 14)) >>> 15);
   end

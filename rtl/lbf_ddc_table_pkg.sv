@@ -2,16 +2,40 @@
 package lbf_ddc_table_pkg;
 
   // HALFBAND TAPS, by offset from the centre, over 2**HALFBAND_SHIFT
-  localparam int unsigned HALFBAND_SHIFT = 9;
-  localparam int HALFBAND_TAP0 = 256;
-  localparam int HALFBAND_TAP1 = 150;
-  localparam int HALFBAND_TAP2 = 0;
-  localparam int HALFBAND_TAP3 = -25;
-  localparam int HALFBAND_TAP4 = 0;
-  localparam int HALFBAND_TAP5 = 3;
+  localparam int unsigned HALFBAND_SHIFT = 16;
+  localparam int unsigned HALFBAND_PAIRS = 5;
+  localparam int HALFBAND_CENTER = 32768;
+  localparam int HALFBAND_ODD[HALFBAND_PAIRS] = '{20169, -5108, 1716, -466, 73};
+
+  // NCO SLOPE, round(2 pi d 2**24 / 2**16) by the phase residue d mod 16
+  localparam int unsigned NCO_SLOPE_SHIFT = 24;
+  function automatic logic signed [14:0] lbf_ddc_nco_slope(logic [3:0] residue);
+    logic signed [14:0] value;
+    unique case (residue)
+      4'd0: value = 15'sd0;
+      4'd1: value = 15'sd1608;
+      4'd2: value = 15'sd3217;
+      4'd3: value = 15'sd4825;
+      4'd4: value = 15'sd6434;
+      4'd5: value = 15'sd8042;
+      4'd6: value = 15'sd9651;
+      4'd7: value = 15'sd11259;
+      4'd8: value = -15'sd12868;
+      4'd9: value = -15'sd11259;
+      4'd10: value = -15'sd9651;
+      4'd11: value = -15'sd8042;
+      4'd12: value = -15'sd6434;
+      4'd13: value = -15'sd4825;
+      4'd14: value = -15'sd3217;
+      4'd15: value = -15'sd1608;
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
 
   // NCO QUARTER WAVE, round(32767 sin(2 pi i / 4096)) for i = 0 to 1024
   localparam int unsigned NCO_PHASE_W = 12;
+  localparam int unsigned NCO_STEP_W = 16;
   function automatic logic [14:0] lbf_ddc_sine_part0(logic [7:0] index);
     logic [14:0] value;
     unique case (index)

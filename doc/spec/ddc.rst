@@ -243,3 +243,123 @@ after the table read.
      - 33 (centre of stage 2 at 31)
    * - output register
      - 72 (centre of stage 3 at 69, rounding at 71)
+
+Error budget
+------------
+
+We measure the error of each stage alone at the measurement point of
+:doc:`../specification` (full-scale echo of 2^23 - 1 at the beam sums). The stage runs in
+fixed point and in double precision on the same input, rounded to integers, and every
+other stage is exact. The error power is referred to the 16-bit output and given below the
+peak power of the compressed echo, for the worst beam. The stage models are the bit-exact
+models that ``fft_unit``, ``specfilt_unit``, ``pulse_chain`` and the ``ddc_*`` tests check
+against the RTL. The whole figure is measured on the RTL output: the compressed RF of the
+bit-exact models goes through ``lbf_ddc`` and is compared with the double-precision chain.
+
+.. list-table:: Error power below the compressed peak, dB (``ddc_accuracy``)
+   :header-rows: 1
+
+   * - Stage
+     - Decimation 2
+     - Decimation 4
+     - Decimation 8
+   * - forward FFT
+     - 120.2
+     - 119.4
+     - 119.3
+   * - spectral filter (16-bit coefficients, output rounding)
+     - 95.9
+     - 95.2
+     - 95.2
+   * - inverse FFT
+     - 113.0
+     - 113.6
+     - 114.7
+   * - depth gain
+     - 108.2
+     - 107.8
+     - 107.9
+   * - NCO and mixing
+     - 113.5
+     - 113.2
+     - 113.3
+   * - halfband stage 1
+     - 142.1
+     - 144.5
+     - 147.3
+   * - halfband stage 2
+     -
+     - 141.2
+     - 144.5
+   * - halfband stage 3
+     -
+     -
+     - 142.7
+   * - output rounding
+     - 104.8
+     - 103.4
+     - 105.3
+   * - sum of the stages
+     - 95.0
+     - 94.2
+     - 94.4
+   * - whole chain on the RTL I/Q
+     - 94.6
+     - 93.3
+     - 94.0
+
+The target is at least 66 dB. The spectral filter sets the floor, through the 16-bit
+rounding of the coefficients. The stage errors add as powers within 0.4 dB of the measured
+whole.
+
+The figure depends on the echo level. Errors of the FFTs and of the output rounding have a
+fixed size, so they grow relative to the peak as the echo falls, while those of the
+coefficients, the gain and the NCO scale with the signal. Through the front end a full-scale
+echo reaches beam sums of at most 2^19.3 at 16 channels and 2^22.3 at 128 channels. The
+top-level tests measure those cases.
+
+Verification
+------------
+
+The unit testbench ``dv/unit/ddc/tb_ddc.sv`` drives lines of four beams, from its own
+sequence or from a stimulus file, and logs every output with its period.
+``dv/unit/ddc/check_ddc.py`` holds the NumPy model of this section and checks every output
+bit for bit, with its timing, tags and saturation flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it covers
+   * - ``ddc_lines``, ``ddc_lines_reseed``
+     - lines back to back and with one-sample gaps, decimation 8 then 2 with no gap, both
+       banks and the self-test bank, random gain tables, NCO steps and shifts, saturating
+       noise
+   * - ``ddc_response``
+     - tones at 0.031, 0.125 and 0.234 of the output rate in the passband, and tones in
+       every alias band that fold onto the same frequencies, at decimation 2, 4 and 8.
+       The passband gain must lie within ±0.001 dB and every alias be at least 75 dB down.
+   * - ``ddc_accuracy``
+     - the measurement of :doc:`../specification` at decimation 2, 4 and 8 on the RTL,
+       at least 66 dB, and the error budget above
+   * - ``backend_chain``, ``backend_order``
+     - the back end behind the framer and the FFTs, line order and output timing
+
+Results of ``ddc_response``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decimation
+     - Passband gain at the test tones
+     - Worst alias rejection at the test tones
+   * - 2
+     - -0.00048 to +0.00003 dB
+     - 87.5 dB
+   * - 4
+     - -0.00051 to +0.00015 dB
+     - 86.9 dB
+   * - 8
+     - -0.00054 to -0.00023 dB
+     - 87.0 dB

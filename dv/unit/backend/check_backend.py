@@ -10,7 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "ddc"))
 from check_ddc import line_outputs  # noqa: E402
 
 L_MAX = 719
-OUTPUT_OFFSET = 506  # fire to I/Q output 0, plus L_MAX and D
+OUTPUT_OFFSET = 537  # fire to I/Q output 0, plus L_MAX and D
 TOLERANCE = 4  # LSB of the 16-bit output, from the FFT round-trip bound after the shift
 
 

@@ -194,7 +194,7 @@ module tb_backend;
     int last_period;
     wait (rst_n);
     #1;
-    last_period = lines[NUM_LINES-1].fire + L_MAX + 506 + lines[NUM_LINES-1].discard +
+    last_period = lines[NUM_LINES-1].fire + L_MAX + 537 + lines[NUM_LINES-1].discard +
         lines[NUM_LINES-1].n + 200;
     wait (int'(tb.period) == last_period);
     wait (idle);

@@ -4,7 +4,7 @@ module tb_backend_order;
 
   localparam int unsigned MAX_LINES = 16;
   localparam int unsigned GENERATION = 100;
-  localparam int unsigned OUTPUT_OFFSET = 506;  // fire to I/Q output 0, plus L_MAX and D
+  localparam int unsigned OUTPUT_OFFSET = 537;  // fire to I/Q output 0, plus L_MAX and D
   localparam int unsigned MAX_ERRORS = 10;
 
   // DUT SIGNALS

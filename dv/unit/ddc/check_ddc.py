@@ -6,11 +6,15 @@ import sys
 
 import numpy as np
 
-LATENCY = 41
+LATENCY = 72
 SELFTEST = 2
-HALFBAND = {0: 256, 1: 150, -1: 150, 3: -25, -3: -25, 5: 3, -5: 3}
+HALFBAND_SHIFT = 16
+HALFBAND = {0: 32768, 1: 20169, 3: -5108, 5: 1716, 7: -466, 9: 73}
+HALFBAND.update({-j: h for j, h in HALFBAND.items()})
+HALFBAND_REACH = 9
 QUARTER = np.array([math.floor(32767 * math.sin(2 * math.pi * i / 4096) + 0.5)
                     for i in range(1025)], dtype=np.int64)
+SLOPE = {d: round(512 * math.pi * d) for d in range(-8, 8)}
 
 
 def table_sine(u):
@@ -20,39 +24,55 @@ def table_sine(u):
     return np.where(quadrant >= 2, -value, value)
 
 
+def nco(n, step):
+    """cos(n) and sin(n) of the corrected NCO, 16-bit integers."""
+    phase = (n * step) & 0xFFFF
+    u = ((phase + 8) >> 4) & 4095
+    d = ((phase + 8) & 15) - 8
+    k = np.array([SLOPE[v] for v in range(-8, 8)], dtype=np.int64)[d + 8]
+    s0, c0 = table_sine(u), table_sine((u + 1024) & 4095)
+    sin = s0 + ((c0 * k + (1 << 23)) >> 24)
+    cos = c0 - ((s0 * k + (1 << 23)) >> 24)
+    return cos, sin
+
+
 def gain_curve(table, n):
     k = n >> 7
     f = n & 127
     lo = table[k]
     hi = table[np.minimum(k + 1, 63)]
-    return np.where(k < 63, lo + (((hi - lo) * f) >> 7), lo)
+    return np.where(k < 63, lo + ((((hi - lo) * f) + 64) >> 7), lo)
 
 
 def halfband(v):
     count = len(v)
-    padded = np.concatenate([np.zeros(5, np.int64), v, np.zeros(5, np.int64)])
+    reach = HALFBAND_REACH
+    padded = np.concatenate([np.zeros(reach, np.int64), v, np.zeros(reach + 1, np.int64)])
     out = np.zeros(count // 2, dtype=np.int64)
     for j, h in HALFBAND.items():
         # v[2m - j] for m = 0 .. count/2 - 1
-        out += h * padded[5 + np.arange(0, count, 2) - j]
-    return (out + 256) >> 9
+        out += h * padded[reach + np.arange(0, count, 2) - j]
+    return (out + (1 << (HALFBAND_SHIFT - 1))) >> HALFBAND_SHIFT
 
 
-def line_outputs(samples, dec_code, gains, step, shift):
+def mix(samples, gains, step):
+    """The eight mixer outputs (I and Q of four beams) of a line."""
     n = np.arange(len(samples), dtype=np.int64)
     g = gain_curve(np.array(gains, dtype=np.int64), n)
-    phase = (n * step) & 0xFFFF
-    u = ((phase + 8) >> 4) & 4095
-    cos, sin = table_sine((u + 1024) & 4095), table_sine(u)
+    cos, sin = nco(n, step)
     channels = []
     for b in range(4):
         x = samples[:, b]
         a = (x * g + (1 << 11)) >> 12
         channels.append((a * cos + (1 << 14)) >> 15)
         channels.append((a * -sin + (1 << 14)) >> 15)
+    return channels
+
+
+def line_outputs(samples, dec_code, gains, step, shift):
     result = []
     saturated = np.zeros(len(samples) >> dec_code, dtype=bool)
-    for v in channels:
+    for v in mix(samples, gains, step):
         for stage in range(1, 4):
             if dec_code >= stage:
                 v = halfband(v)
@@ -62,8 +82,8 @@ def line_outputs(samples, dec_code, gains, step, shift):
     return np.stack(result, axis=1), saturated
 
 
-def main():
-    path = sys.argv[1] if len(sys.argv) > 1 else "ddc_trace.txt"
+def read_trace(path):
+    """Banks, lines (with their samples and periods) and outputs of a back-end trace."""
     banks = {}
     lines = []
     outputs = []
@@ -91,7 +111,11 @@ def main():
                     v = (word >> (16 * c)) & 0xFFFF
                     values.append(v - 0x10000 if v & 0x8000 else v)
                 outputs.append((period, slot, index, first, last, sat, values))
+    return lines, outputs
 
+
+def check_trace(lines, outputs):
+    """Bit-exact comparison, timing included. Returns the number of errors."""
     expected = []
     for line in lines:
         step, shift, gains = line["bank"]
@@ -115,6 +139,13 @@ def main():
                 print(f"output {number}: expected {want}\n            got {got}")
     saturated = sum(e[5] for e in expected)
     print(f"{len(lines)} lines, {len(expected)} outputs, {saturated} saturated")
+    return errors
+
+
+def main():
+    path = sys.argv[1] if len(sys.argv) > 1 else "ddc_trace.txt"
+    lines, outputs = read_trace(path)
+    errors = check_trace(lines, outputs)
     if errors:
         print(f"FAILED with {errors} errors")
         return 1

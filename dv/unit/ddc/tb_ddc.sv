@@ -116,6 +116,76 @@ module tb_ddc;
     repeat (2 * periods) @(posedge clk);
   endtask
 
+  // Banks and lines from a stimulus file: "B bank step shift gain[64]" sets a bank, and
+  // "L count decimation bank gap" is followed by count rows of four beam samples.
+  task automatic run_file(input string path);
+    int file, bank, step, shift, count, dec_code, periods;
+    string kind;
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(
+        file, "%s", kind
+    ) == 1) begin
+      if (kind == "B") begin
+        if ($fscanf(file, "%d %d %d", bank, step, shift) != 3) $fatal(1, "bad bank line");
+        bank_regs[bank] = '0;
+        bank_regs[bank].nco_step = 16'(step);
+        bank_regs[bank].output_shift = 4'(shift);
+        for (int k = 0; k < GAIN_TABLE_LEN; k++) begin
+          int value;
+          if ($fscanf(file, "%d", value) != 1) $fatal(1, "bad gain table");
+          gain[bank][k] = 16'(value);
+        end
+        $fwrite(trace, "B %0d %0d %0d", bank, step, shift);
+        for (int k = 0; k < GAIN_TABLE_LEN; k++) $fwrite(trace, " %0d", gain[bank][k]);
+        $fwrite(trace, "\n");
+      end else if (kind == "L") begin
+        if ($fscanf(file, "%d %d %d %d", count, dec_code, bank, periods) != 4) begin
+          $fatal(1, "bad line header");
+        end
+        gap(periods);
+        send_file_line(file, count, dec_code, lbf_bank_e'(bank));
+      end else begin
+        $fatal(1, "unknown stimulus record %s", kind);
+      end
+    end
+    $fclose(file);
+  endtask
+
+  task automatic send_file_line(input int file, input int n, input int dec_code,
+                                input lbf_bank_e bank);
+    int slot;
+    slot = line_number % NUM_SLOTS;
+    desc[slot] = '0;
+    desc[slot].line_index = 8'(line_number);
+    desc[slot].bank = bank;
+    desc[slot].entry.num_samples = 14'(n);
+    desc[slot].entry.decimation = lbf_dec_e'(dec_code);
+    $fwrite(trace, "L %0d %0d %0d %0d %0d\n", line_number, slot, n, dec_code, bank);
+    for (int k = 0; k < n; k++) begin
+      @(posedge clk);
+      #1;
+      if (!tb.tick) $fatal(1, "sample outside a tick cycle");
+      rf_valid = 1'b1;
+      rf_tag.slot = SLOT_W'(slot);
+      rf_tag.index = INDEX_W'(k);
+      rf_tag.first = (k == 0);
+      rf_tag.last = (k == n - 1);
+      $fwrite(trace, "S %0d", tb.period);
+      for (int b = 0; b < NUM_BEAMS; b++) begin
+        int value;
+        if ($fscanf(file, "%d", value) != 1) $fatal(1, "stimulus ends inside a line");
+        rf_beam[b] = RF_W'(value);
+        $fwrite(trace, " %0d", value);
+      end
+      $fwrite(trace, "\n");
+      @(posedge clk);
+      #1;
+      rf_valid = 1'b0;
+    end
+    line_number++;
+  endtask
+
   // SEQUENCE
   initial begin
     string path;
@@ -141,6 +211,14 @@ module tb_ddc;
       #1;
     end
 
+    if ($value$plusargs("stimulus=%s", path)) begin
+      run_file(path);
+      gap(200);
+      $fclose(trace);
+      $display("TEST PASSED");
+      $finish;
+    end
+
     // decimation 8 then 2 with no gap, then a one-sample gap
     send_line(256, 3, BANK_0, 0);
     send_line(128, 1, BANK_0, 0);
@@ -157,12 +235,12 @@ module tb_ddc;
     set_bank(1, 16384, 12, 1);
     send_line(256, 2, BANK_1, 1);
     send_line(128, 3, BANK_0, 0);
-    gap(60);
+    gap(100);
     set_bank(0, 333, 15, 0);
     send_line(8192 / 16, 3, BANK_0, 1);
     send_line(128, 2, BANK_1, 0);
     send_line(256, 1, BANK_0, 0);
-    gap(60);
+    gap(100);
 
     // random lines on fixed banks, with gaps of zero to three periods
     set_bank(0, $urandom_range(65535), $urandom_range(10, 6), 0);
