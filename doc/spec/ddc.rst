@@ -315,8 +315,13 @@ whole.
 The figure depends on the echo level. Errors of the FFTs and of the output rounding have a
 fixed size, so they grow relative to the peak as the echo falls, while those of the
 coefficients, the gain and the NCO scale with the signal. Through the front end a full-scale
-echo reaches beam sums of at most 2^19.3 at 16 channels and 2^22.3 at 128 channels. The
-top-level tests measure those cases.
+echo reaches beam sums of at most 655,350 at 16 channels and 5,242,800 at 128 channels.
+``ddc_accuracy`` also runs the echo at 655,350 with ``OUTPUT_SHIFT`` 3 and measures 93.7,
+93.6 and 93.4 dB at decimation 2, 4 and 8 on the RTL I/Q. The top-level tests measure the
+echo through the front end.
+
+The NCO output amplitude is 32,767 / 32,768 of the ideal mix, a gain error 90.3 dB below
+the signal that ``ddc_nco`` sees together with the phase error and the output rounding.
 
 Verification
 ------------
@@ -340,9 +345,16 @@ bit for bit, with its timing, tags and saturation flag.
      - tones at 0.031, 0.125 and 0.234 of the output rate in the passband, and tones in
        every alias band that fold onto the same frequencies, at decimation 2, 4 and 8.
        The passband gain must lie within ±0.001 dB and every alias be at least 75 dB down.
+   * - ``ddc_nco``
+     - DC on the four beams at decimation 2 and six NCO steps (positive and negative
+       frequencies, odd residues), against the ideal mix through the exact halfband over
+       the middle 256 outputs. The error power must be at least 85 dB below the tone.
+       Measured 88.1 to 88.6 dB. The model with the table alone (no correction) gives
+       68.2 to 75.0 dB on the same lines.
    * - ``ddc_accuracy``
      - the measurement of :doc:`../specification` at decimation 2, 4 and 8 on the RTL,
-       at least 66 dB, and the error budget above
+       at least 66 dB, at the back-end full scale with the error budget above, and at the
+       16-channel front-end full scale
    * - ``backend_chain``, ``backend_order``
      - the back end behind the framer and the FFTs, line order and output timing
 

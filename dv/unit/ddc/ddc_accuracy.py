@@ -3,6 +3,7 @@
 
 response: tones in the passband and in every alias band at decimation 2, 4 and 8, for the
 passband ripple and the alias rejection of the specification.
+nco: DC lines mixed at several NCO steps, against the ideal mix.
 accuracy: the specified 512-tap chirp measurement, compressed by the bit-exact models of the
 FFT and the spectral filter, through the RTL back end, against double precision, and the
 error budget stage by stage.
@@ -43,8 +44,12 @@ SAMPLES = 2048
 DISCARD = 511
 ECHO_START = 1000
 FULL_SCALE = (1 << 23) - 1
+FRONT_END_16 = 16 * 327675 // 8  # largest beam sum of a full-scale echo at 16 channels
 NCO_STEP = 10247
 OUTPUT_SHIFT = 7
+FRONT_END_16_SHIFT = 3
+# (echo amplitude at the beam sums, bank, OUTPUT_SHIFT, with the error budget)
+LEVELS = ((FULL_SCALE, 0, OUTPUT_SHIFT, True), (FRONT_END_16, 1, FRONT_END_16_SHIFT, False))
 TARGET_DB = 66.0
 BEAM_SIGNS = (1, -1, 1, -1)
 
@@ -53,14 +58,19 @@ def accuracy_gains():
     return [3000 + 37 * k for k in range(64)]
 
 
-def write_stimulus(path, banks, lines):
+def write_stimulus(path, records):
+    """Records are ("B", bank, step, shift, gains) and ("L", decimation code, bank, samples)."""
     with open(path, "w") as out:
-        for number, (step, shift, gains) in banks.items():
-            out.write(f"B {number} {step} {shift} " + " ".join(str(g) for g in gains) + "\n")
-        for dec_code, bank, samples in lines:
-            out.write(f"L {len(samples)} {dec_code} {bank} 100\n")
-            for row in samples:
-                out.write(" ".join(str(int(v)) for v in row) + "\n")
+        for record in records:
+            if record[0] == "B":
+                _, number, step, shift, gains = record
+                out.write(f"B {number} {step} {shift} " + " ".join(str(g) for g in gains)
+                          + "\n")
+            else:
+                _, dec_code, bank, samples = record
+                out.write(f"L {len(samples)} {dec_code} {bank} 100\n")
+                for row in samples:
+                    out.write(" ".join(str(int(v)) for v in row) + "\n")
 
 
 # RESPONSE TESTS
@@ -138,6 +148,49 @@ def check_response(lines, outputs_by_line):
     return errors
 
 
+# NCO TEST
+NCO_STEPS = (1237, 3001, 5555, 8191, 65536 - 1237, 65536 - 5555)
+NCO_AMPLITUDE = (1 << 22) - (1 << 19)
+NCO_SHIFT = 7
+NCO_LEVELS = (1.0, -1.0, 0.875, -0.75)
+NCO_MIN_DB = 85.0
+
+
+def nco_lines():
+    """DC on every beam at decimation 2, so the output is the NCO tone itself."""
+    count = OUTPUTS << 1
+    lines = []
+    for step in NCO_STEPS:
+        samples = np.zeros((count, 4), dtype=np.int64)
+        for b, level in enumerate(NCO_LEVELS):
+            samples[:, b] = int(NCO_AMPLITUDE * level)
+        lines.append(dict(dec=1, bank=0, step=step, samples=samples))
+    return lines
+
+
+def check_nco(outputs_by_line):
+    """Output against the ideal mix through the exact halfband, over the centred window."""
+    errors = 0
+    start = (OUTPUTS - WINDOW) // 2
+    for stimulus, iq in zip(nco_lines(), outputs_by_line):
+        n = np.arange(len(stimulus["samples"]))
+        angle = 2 * np.pi * ((n * stimulus["step"]) % 65536) / 65536
+        worst = None
+        for b in range(4):
+            z = stimulus["samples"][:, b] * np.exp(-1j * angle)
+            reference = (halfband_double(z.real) + 1j * halfband_double(z.imag)) / 2 ** NCO_SHIFT
+            seen = iq[:, 2 * b] + 1j * iq[:, 2 * b + 1]
+            window = slice(start, start + WINDOW)
+            power = np.mean(np.abs(reference[window]) ** 2)
+            error = np.mean(np.abs(seen[window] - reference[window]) ** 2)
+            value = 10 * np.log10(power / error)
+            worst = value if worst is None else min(worst, value)
+        print(f"NCO_STEP {stimulus['step']}: error power {worst:.1f} dB below the tone "
+              f"(limit {NCO_MIN_DB} dB)")
+        errors += worst < NCO_MIN_DB
+    return errors
+
+
 # ACCURACY TESTS
 def chirp():
     n = np.arange(TAPS)
@@ -161,9 +214,9 @@ def coefficient_codes(h):
     return coef
 
 
-def beam_sums():
+def beam_sums(amplitude=FULL_SCALE):
     sums = np.zeros((SAMPLES, 4), dtype=np.int64)
-    echo = np.floor(FULL_SCALE * chirp() + 0.5).astype(np.int64)
+    echo = np.floor(amplitude * chirp() + 0.5).astype(np.int64)
     for b, sign in enumerate(BEAM_SIGNS):
         sums[ECHO_START:ECHO_START + TAPS, b] = sign * echo
     return sums
@@ -240,7 +293,7 @@ def halfband_double(v):
     return full[0::2]
 
 
-def back_end(rf, dec_code, fixed, rounded=frozenset()):
+def back_end(rf, dec_code, fixed, rounded=frozenset(), shift=OUTPUT_SHIFT):
     """I/Q [M, 4] from RF beams, stages named in fixed in fixed point, the rest exact.
     Values are at the output scale and not rounded unless "output" is fixed. The input of
     a stage named in rounded is rounded to integers first."""
@@ -277,10 +330,10 @@ def back_end(rf, dec_code, fixed, rounded=frozenset()):
         if "output" in rounded:
             parts = [to_grid(v) for v in parts]
         if "output" in fixed:
-            parts = [np.clip((v.astype(np.int64) + (1 << (OUTPUT_SHIFT - 1))) >> OUTPUT_SHIFT,
-                             -32768, 32767) for v in parts]
+            parts = [np.clip((v.astype(np.int64) + (1 << (shift - 1))) >> shift, -32768, 32767)
+                     for v in parts]
         else:
-            parts = [v / 2 ** OUTPUT_SHIFT for v in parts]
+            parts = [v / 2 ** shift for v in parts]
         result[:, b] = parts[0] + 1j * parts[1]
     return result
 
@@ -297,9 +350,14 @@ def figure(seen, reference):
 
 
 def accuracy_lines():
-    rf = compress(beam_sums(), {"fft", "filter", "ifft"})
-    assert np.all(rf == np.round(rf))
-    return [dict(dec=dec_code, bank=0, samples=rf.astype(np.int64)) for dec_code in (1, 2, 3)]
+    lines = []
+    for amplitude, bank, shift, show_budget in LEVELS:
+        rf = compress(beam_sums(amplitude), {"fft", "filter", "ifft"})
+        assert np.all(rf == np.round(rf))
+        for dec_code in (1, 2, 3):
+            lines.append(dict(dec=dec_code, bank=bank, samples=rf.astype(np.int64),
+                              amplitude=amplitude, shift=shift, budget=show_budget))
+    return lines
 
 
 STAGES = ("fft", "filter", "ifft", "gain", "nco", "halfband1", "halfband2", "halfband3",
@@ -334,17 +392,20 @@ def budget(dec_code):
 
 def check_accuracy(outputs_by_line, show_budget):
     errors = 0
-    sums = beam_sums()
-    exact_rf = compress(sums, set())
+    exact_rf = {}
     for stimulus, iq in zip(accuracy_lines(), outputs_by_line):
         dec_code = stimulus["dec"]
+        amplitude = stimulus["amplitude"]
+        if amplitude not in exact_rf:
+            exact_rf[amplitude] = compress(beam_sums(amplitude), set())
         seen = iq[:, 0::2] + 1j * iq[:, 1::2]
-        reference = back_end(exact_rf, dec_code, set())
+        reference = back_end(exact_rf[amplitude], dec_code, set(), shift=stimulus["shift"])
         value = figure(seen, reference)
-        print(f"decimation {1 << dec_code}: 512-tap chirp, full-scale echo, error power "
-              f"{value:.1f} dB below the peak (target {TARGET_DB} dB)")
+        print(f"decimation {1 << dec_code}: 512-tap chirp, echo of {amplitude} at the beam "
+              f"sums, OUTPUT_SHIFT {stimulus['shift']}, error power {value:.1f} dB below the "
+              f"peak (target {TARGET_DB} dB)")
         errors += value < TARGET_DB
-        if show_budget:
+        if show_budget and stimulus["budget"]:
             peak, rows = budget(dec_code)
             total = 0.0
             for stage, power in rows:
@@ -359,14 +420,21 @@ def check_accuracy(outputs_by_line, show_budget):
 # COMMANDS
 def prepare(kind, work):
     work.mkdir(parents=True, exist_ok=True)
+    records = []
     if kind == "response":
-        banks = {0: (0, PASS_SHIFT, FLAT), 1: (0, 0, FLAT)}
+        records += [("B", 0, 0, PASS_SHIFT, FLAT), ("B", 1, 0, 0, FLAT)]
         lines = response_lines()
+    elif kind == "nco":
+        lines = nco_lines()
     else:
-        banks = {0: (NCO_STEP, OUTPUT_SHIFT, accuracy_gains()), 1: (0, 0, FLAT)}
+        records += [("B", bank, NCO_STEP, shift, accuracy_gains())
+                    for _, bank, shift, _ in LEVELS]
         lines = accuracy_lines()
-    write_stimulus(work / "stimulus.txt", banks,
-                   [(line["dec"], line["bank"], line["samples"]) for line in lines])
+    for line in lines:
+        if kind == "nco":
+            records.append(("B", 0, line["step"], NCO_SHIFT, FLAT))
+        records.append(("L", line["dec"], line["bank"], line["samples"]))
+    write_stimulus(work / "stimulus.txt", records)
     return 0
 
 
@@ -379,6 +447,8 @@ def check(kind, work, show_budget):
     outputs_by_line = [np.array(by_line[k], dtype=np.int64) for k in sorted(by_line)]
     if kind == "response":
         errors += check_response(lines, outputs_by_line)
+    elif kind == "nco":
+        errors += check_nco(outputs_by_line)
     else:
         errors += check_accuracy(outputs_by_line, show_budget)
     if errors:
@@ -391,7 +461,7 @@ def check(kind, work, show_budget):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("action", choices=["prepare", "check"])
-    parser.add_argument("kind", choices=["response", "accuracy"])
+    parser.add_argument("kind", choices=["response", "nco", "accuracy"])
     parser.add_argument("work")
     parser.add_argument("--budget", action="store_true")
     args = parser.parse_args()

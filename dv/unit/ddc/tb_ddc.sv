@@ -128,6 +128,8 @@ module tb_ddc;
     ) == 1) begin
       if (kind == "B") begin
         if ($fscanf(file, "%d %d %d", bank, step, shift) != 3) $fatal(1, "bad bank line");
+        // A bank is never written while a line that uses it is in flight.
+        if (line_number != 0) gap(100);
         bank_regs[bank] = '0;
         bank_regs[bank].nco_step = 16'(step);
         bank_regs[bank].output_shift = 4'(shift);

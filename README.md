@@ -75,7 +75,7 @@ the stated size, unless another target is named.
 |---|---|---|---|
 | Throughput | 8,192-sample lines at a PRI of 8,704, sink stalling 40% at decimation 2, nothing dropped or duplicated | 4 of 4 back-to-back lines complete and bit-exact, 16,384 of 16,384 I/Q samples, 512 taps, 128 channels, sink ready low in 39.9% of cycles | `top_throughput_128` |
 | Delay accuracy | every applied delay within 1/32 + 1/512 = 0.0332 sample of the geometric delay | worst 0.0316 sample (linear, steered to +-45 degrees, phased, convex and a 45-degree frame, full 8,192-sample lines, 128 channels) | `fe_delay_linear128`, `fe_delay_phased128`, `fe_delay_convex128`, `fe_frame45_128` |
-| Numerical accuracy | 512-tap chirp matched filter, error power 66 dB below the peak of a full-scale echo | 100.7 dB on the compression chain (forward FFT, filter, pair reorder, inverse FFT) against `scipy.signal.oaconvolve` | `pulse_chain` |
+| Numerical accuracy | 512-tap chirp matched filter, error power 66 dB below the peak of a full-scale echo | 16-bit I/Q of the back-end RTL, fed by the bit-exact compression models, against the double-precision chain: 94.6, 93.3 and 94.0 dB at decimation 2, 4 and 8 (full-scale beam sums), 93.7, 93.6 and 93.4 dB at the 16-channel front-end full scale; 100.7 dB on the compression chain alone | `ddc_accuracy`, `pulse_chain` |
 | Reconfiguration latency | a full-bank commit takes effect by the second line boundary | second boundary at PRI_MIN with the request right after a swap (16 channels), first boundary at the target PRI (128 channels) | `top_commit_after_swap`, `top_commit_target_128`, `control_latency` |
 
 Other results:
@@ -104,7 +104,8 @@ Other results:
   structure the plan asked for.
 - Area is over the plan. Unplaced estimates give about 10.7 mm^2 for the 256 delay
   trackers, and the flop counts of the channel buffer (64k), aperture (43k), beam sum
-  (36k) and decimation shift registers (18k) exceed the budget.
+  (36k) and decimation shift registers (about 33k counted from the register widths, three
+  19-tap halfband stages on period-rate shift registers) exceed the budget.
 - Nothing has been synthesized or timed at full size and there is no layout: `make synth`
   and `make pnr` are not set up. Unit-level estimates exist only for the FFT and the delay
   generator.
@@ -112,10 +113,12 @@ Other results:
 - The framer has no formal proof of "nothing lost or duplicated". Only the commit logic is
   proved.
 - The SG13G2 SRAM macro mapping (`LBF_SG13G2_MACROS`) was simulated outside CI only.
-- The 66 dB numerical target is measured on the compression chain only. The 512-tap chirp
-  has not been measured at the top level through the gain, NCO and decimation, and the
-  128-tap point echo there shows 62.1 dB on one line (`top_point_echo`), so the target
-  may be missed on the 16-bit I/Q.
+- The 66 dB numerical target is measured on the 16-bit I/Q at unit level (`ddc_accuracy`)
+  but not yet through the whole top level with the 512-tap chirp.
+- `backend_order`, `top_unit_spectrum` and `top_point_echo` fail (`dv/known_failures.txt`):
+  the back-end reference model in `dv/model/` still implements the 11-tap halfband, the
+  table-only NCO and the 41-period back-end latency. Other top-level tests that compare
+  I/Q with that model fail for the same reason and were not run.
 - The FFT error bounds in the FFT section were measured on the model with about twice the
   margin, not derived as worst cases.
 - Admission does not check `START_DEPTH`. Below 32 (16 samples) the aperture weights are
