@@ -212,6 +212,15 @@ outputs of a line are spaced exactly dec periods apart. With the framer timing o
 :doc:`framer`, output m of a line fired in period F leaves in period
 F + L_MAX + 537 + D + dec * m.
 
+Reset
+-----
+
+Reset clears the valid bits of every pipeline step and shift-register position, the line
+parity and the output port. Outputs of lines in flight that are due from the reset on are
+lost, outputs before it are unaffected, and a line may send its first sample in the first
+cycle after the reset ends. Data registers are not reset, because no tap is used without
+its valid bit.
+
 Implementation
 --------------
 
@@ -340,7 +349,8 @@ bit for bit, with its timing, tags and saturation flag.
    * - ``ddc_lines``, ``ddc_lines_reseed``
      - lines back to back and with one-sample gaps, decimation 8 then 2 with no gap, both
        banks and the self-test bank, random gain tables, NCO steps and shifts, saturating
-       noise
+       noise, and a reset in mid-line with two lines in flight followed by a line in the
+       first cycle after it
    * - ``ddc_response``
      - tones at 0.031, 0.125 and 0.234 of the output rate in the passband, and tones in
        every alias band that fold onto the same frequencies, at decimation 2, 4 and 8.

@@ -87,10 +87,13 @@ def read_trace(path):
     banks = {}
     lines = []
     outputs = []
+    resets = []
     with open(path) as trace:
         for text in trace:
             f = text.split()
-            if f[0] == "B":
+            if f[0] == "R":
+                resets.append(int(f[1]))
+            elif f[0] == "B":
                 banks[int(f[1])] = (int(f[2]), int(f[3]), [int(x) for x in f[4:]])
             elif f[0] == "L":
                 number, slot, count, dec_code, bank = (int(x) for x in f[1:])
@@ -99,7 +102,7 @@ def read_trace(path):
                 else:
                     values = banks[bank]
                 lines.append(dict(number=number, slot=slot, count=count, dec=dec_code,
-                                  bank=values, samples=[], periods=[]))
+                                  bank=values, samples=[], periods=[], epoch=len(resets)))
             elif f[0] == "S":
                 lines[-1]["periods"].append(int(f[1]))
                 lines[-1]["samples"].append([int(x) for x in f[2:]])
@@ -110,22 +113,30 @@ def read_trace(path):
                 for c in range(8):
                     v = (word >> (16 * c)) & 0xFFFF
                     values.append(v - 0x10000 if v & 0x8000 else v)
-                outputs.append((period, slot, index, first, last, sat, values))
+                outputs.append((len(resets), period, slot, index, first, last, sat, values))
+    for line in lines:
+        line["cut"] = resets[line["epoch"]] if line["epoch"] < len(resets) else None
     return lines, outputs
 
 
 def check_trace(lines, outputs):
-    """Bit-exact comparison, timing included. Returns the number of errors."""
+    """Bit-exact comparison, timing included. Returns the number of errors.
+
+    A reset cuts the lines of its epoch: their outputs due in the reset's period or later
+    are not expected. Outputs before it depend only on samples sent before it."""
     expected = []
     for line in lines:
         step, shift, gains = line["bank"]
         samples = np.array(line["samples"], dtype=np.int64)
         values, saturated = line_outputs(samples, line["dec"], gains, step, shift)
         dec = 1 << line["dec"]
-        count = len(values)
-        for m in range(count):
-            expected.append((line["periods"][0] + dec * m + LATENCY, line["slot"], m,
-                             int(m == 0), int(m == count - 1), int(saturated[m]),
+        count = line["count"] >> line["dec"]
+        for m in range(len(values)):
+            period = line["periods"][0] + dec * m + LATENCY
+            if line["cut"] is not None and period >= line["cut"]:
+                break
+            expected.append((line["epoch"], period, line["slot"], m, int(m == 0),
+                             int(m == count - 1), int(saturated[m]),
                              [int(x) for x in values[m]]))
 
     errors = 0
@@ -137,7 +148,7 @@ def check_trace(lines, outputs):
             errors += 1
             if errors <= 10:
                 print(f"output {number}: expected {want}\n            got {got}")
-    saturated = sum(e[5] for e in expected)
+    saturated = sum(e[6] for e in expected)
     print(f"{len(lines)} lines, {len(expected)} outputs, {saturated} saturated")
     return errors
 

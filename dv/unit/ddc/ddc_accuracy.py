@@ -442,7 +442,7 @@ def check(kind, work, show_budget):
     lines, outputs = ddc.read_trace(work / "ddc_trace.txt")
     errors = ddc.check_trace(lines, outputs)
     by_line = {}
-    for period, slot, index, first, last, sat, values in outputs:
+    for _, period, slot, index, first, last, sat, values in outputs:
         by_line.setdefault(len(by_line) if first else len(by_line) - 1, []).append(values)
     outputs_by_line = [np.array(by_line[k], dtype=np.int64) for k in sorted(by_line)]
     if kind == "response":

@@ -72,8 +72,10 @@ module tb_ddc;
   endtask
 
   // One line of n samples, starting in the next tick cycle. Amplitude kind 0 is a mix of
-  // tones, 1 is full-scale noise that saturates.
-  task automatic send_line(input int n, input int dec_code, input lbf_bank_e bank, input int kind);
+  // tones, 1 is full-scale noise that saturates. Only the first sent samples are driven,
+  // for a line that a reset cuts short.
+  task automatic send_line(input int n, input int dec_code, input lbf_bank_e bank, input int kind,
+                           input int sent = -1);
     int slot;
     slot = line_number % NUM_SLOTS;
     desc[slot] = '0;
@@ -82,7 +84,7 @@ module tb_ddc;
     desc[slot].entry.num_samples = 14'(n);
     desc[slot].entry.decimation = lbf_dec_e'(dec_code);
     $fwrite(trace, "L %0d %0d %0d %0d %0d\n", line_number, slot, n, dec_code, bank);
-    for (int k = 0; k < n; k++) begin
+    for (int k = 0; k < ((sent < 0) ? n : sent); k++) begin
       @(posedge clk);
       #1;
       if (!tb.tick) $fatal(1, "sample outside a tick cycle");
@@ -114,6 +116,18 @@ module tb_ddc;
 
   task automatic gap(input int periods);
     repeat (2 * periods) @(posedge clk);
+  endtask
+
+  // Reset in the tick cycle that follows, logged with the period it cuts. It is released
+  // before a falling edge, so the next cycle is a tick cycle that can carry a sample.
+  task automatic pulse_reset();
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    $fwrite(trace, "R %0d\n", tb.period);
+    repeat (3) @(negedge clk);
+    #1;
+    rst_n = 1'b1;
   endtask
 
   // Banks and lines from a stimulus file: "B bank step shift gain[64]" sets a bank, and
@@ -252,6 +266,15 @@ module tb_ddc;
                 $urandom_range(4) == 0);
       gap($urandom_range(3));
     end
+    gap(100);
+
+    // reset in mid-line with two lines in flight, the next line in the first cycle after it
+    set_bank(0, 4321, 7, 0);
+    send_line(256, 1, BANK_0, 0);
+    send_line(512, 3, BANK_0, 0, 200);
+    pulse_reset();
+    send_line(256, 2, BANK_0, 0);
+    send_line(128, 1, BANK_SELFTEST, 0);
     gap(100);
 
     $fclose(trace);
