@@ -75,14 +75,19 @@ the stated size, unless another target is named.
 |---|---|---|---|
 | Throughput | 8,192-sample lines at a PRI of 8,704, sink stalling 40% at decimation 2, nothing dropped or duplicated | 4 of 4 back-to-back lines complete and bit-exact, 16,384 of 16,384 I/Q samples, 512 taps, 128 channels, sink ready low in 39.9% of cycles | `top_throughput_128` |
 | Delay accuracy | every applied delay within 1/32 + 1/512 = 0.0332 sample of the geometric delay | worst 0.0316 sample (linear, steered to +-45 degrees, phased, convex and a 45-degree frame, full 8,192-sample lines, 128 channels) | `fe_delay_linear128`, `fe_delay_phased128`, `fe_delay_convex128`, `fe_frame45_128` |
-| Numerical accuracy | 512-tap chirp matched filter, error power 66 dB below the peak of a full-scale echo | 16-bit I/Q of the back-end RTL, fed by the bit-exact compression models, against the double-precision chain: 94.6, 93.3 and 94.0 dB at decimation 2, 4 and 8 (full-scale beam sums), 93.7, 93.6 and 93.4 dB at the 16-channel front-end full scale; 100.7 dB on the compression chain alone | `ddc_accuracy`, `pulse_chain` |
+| Numerical accuracy | 512-tap chirp matched filter, error power 66 dB below the peak of a full-scale echo | 16-bit I/Q at the top level against the double-precision chain from the captured beam sums, echo at the ADC range through the front end: 90.6, 90.8 and 91.5 dB at decimation 2, 4 and 8 (16 channels), 89.9 dB at decimation 2 (128 channels). Back-end RTL fed by the bit-exact compression models: 94.6, 93.3 and 94.0 dB at full-scale beam sums; 100.7 dB on the compression chain alone | `top_accuracy_dec2`, `top_accuracy_dec4`, `top_accuracy_dec8`, `top_accuracy_128`, `ddc_accuracy`, `pulse_chain` |
 | Reconfiguration latency | a full-bank commit takes effect by the second line boundary | second boundary at PRI_MIN with the request right after a swap (16 channels), first boundary at the target PRI (128 channels) | `top_commit_after_swap`, `top_commit_target_128`, `control_latency` |
 
 Other results:
 
-- At the top level a 128-tap point echo compresses to within 62 to 78 dB of the
-  `scipy.signal.oaconvolve` result, measured on the 16-bit I/Q (`top_point_echo`), and a
-  one-partition unit spectrum reproduces its input within 4 LSB (`top_unit_spectrum`).
+- At the top level the I/Q of a one-partition unit spectrum lie within 4, 5 and 6 LSB of
+  the back end applied directly to the beam sums at decimation 2, 4 and 8
+  (`top_unit_spectrum_dec2`, `_dec4`, `_dec8`). A tone in the first alias band is rejected by 87.1 dB at decimation 2 and
+  91.7 dB at decimation 8 (`top_alias_tone`, stated 85.4 and 82.4 dB). After a 4-partition
+  line, a 1-partition line at the earliest legal period reaches 73.9 dB against its own
+  taps (`top_partition_drop`). A weaker 128-tap point echo compresses to within 61 to
+  77 dB of the `scipy.signal.oaconvolve` result on lines beside and on its beam
+  (`top_point_echo`).
 - `make formal` proves by induction on an 8-channel control block that no line straddles
   two generations, that the scan entry comes from the descriptor's bank, that no swap
   happens during admission and that the shadow is never written while its lines are in
@@ -113,12 +118,11 @@ Other results:
 - The framer has no formal proof of "nothing lost or duplicated". Only the commit logic is
   proved.
 - The SG13G2 SRAM macro mapping (`LBF_SG13G2_MACROS`) was simulated outside CI only.
-- The 66 dB numerical target is measured on the 16-bit I/Q at unit level (`ddc_accuracy`)
-  but not yet through the whole top level with the 512-tap chirp.
-- `backend_order`, `top_unit_spectrum` and `top_point_echo` fail (`dv/known_failures.txt`):
-  the back-end reference model in `dv/model/` still implements the 11-tap halfband, the
-  table-only NCO and the 41-period back-end latency. Other top-level tests that compare
-  I/Q with that model fail for the same reason and were not run.
+- The top-level accuracy echo has the same sign on every beam, because it comes from one
+  point target, not the +, -, +, - beam signs of the measurement definition.
+- The alias-tone figures include the in-band noise of the unit-spectrum round trip and
+  the ADC quantization at the alias frequency, so they lie up to 2.5 dB from the rejection
+  of the specified stages at those tones (89.6 and 91.9 dB).
 - The FFT error bounds in the FFT section were measured on the model with about twice the
   margin, not derived as worst cases.
 - Admission does not check `START_DEPTH`. Below 32 (16 samples) the aperture weights are
