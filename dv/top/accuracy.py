@@ -36,7 +36,7 @@ TESTS = {
     "top_unit_spectrum_dec2": dict(channels=16, lines=[(1, 1, "random")]),
     "top_unit_spectrum_dec4": dict(channels=16, lines=[(2, 1, "random")]),
     "top_unit_spectrum_dec8": dict(channels=16, lines=[(3, 1, "random")]),
-    "top_alias_tone": dict(channels=16, lines=[(1, 1, "tone"), (3, 1, "tone")]),
+    "top_alias_tone": dict(channels=16, lines=[(code, 1, "tone") for code in (1, 3)]),
     "top_partition_drop": dict(channels=16, lines=[(1, 4, "chirp"), (1, 1, "tail")]),
 }
 
