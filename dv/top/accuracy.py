@@ -1,5 +1,3 @@
-import sys
-
 import numpy as np
 from scipy import signal
 
@@ -309,7 +307,7 @@ def rejection(sums, seen, entry, bank):
     return worst
 
 
-def predicted_rejection(entry, bank):
+def predicted_rejection(entry):
     """Rejection of the tone by the specified stages in double precision."""
     taps = t.backend.halfband_taps()
     reach = len(taps) // 2
@@ -400,7 +398,7 @@ def check(work):
                 checker.error(f"{label}: unit spectrum error {largest:.0f} above {bound:.1f}")
         else:
             measured = rejection(sums, seen, entry, bank)
-            predicted = predicted_rejection(entry, bank)
+            predicted = predicted_rejection(entry)
             stated = STATED_REJECTION[entry["decimation"]]
             figures.append(f"{label}: tone at {TONE_MHZ[entry['decimation']]} MHz, decimation "
                            f"{decimation}: rejected by {measured:.1f} dB (stages "
