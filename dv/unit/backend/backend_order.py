@@ -8,6 +8,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 from lbf_model import backend as model  # noqa: E402
 from lbf_model import packets  # noqa: E402
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "ddc"))
+from check_ddc import line_outputs  # noqa: E402
+
 L_MIN = 464
 L_MAX = 719
 FRONT_GAP = 256
@@ -92,6 +95,17 @@ def generate(work):
     return 0
 
 
+def expected_iq(sums, entry, bank):
+    """Compression by the reference model, gain, NCO and decimation by the back-end model of
+    the unit tests."""
+    rf = model.compress(sums, entry["num_samples"], entry["discard"], entry["partitions"],
+                        bank["spectra"])
+    values, saturated = line_outputs(rf, entry["decimation"], bank["gain"], bank["nco_step"],
+                                     bank["output_shift"])
+    iq = values[:, 0::2] + 1j * values[:, 1::2]
+    return iq, bool(saturated.any())
+
+
 def read_trace(path):
     sums = {}
     outputs = []
@@ -148,9 +162,7 @@ def check(work):
         if packet.dropped_before:
             errors.append(f"{label}dropped count {packet.dropped_before}")
         bank = bank_values[line["bank"]]
-        iq, saturated = model.backend(np.array(sums[line["k"]], dtype=np.int64), entry,
-                                      bank["spectra"], bank["gain"], bank["nco_step"],
-                                      bank["output_shift"])
+        iq, saturated = expected_iq(np.array(sums[line["k"]], dtype=np.int64), entry, bank)
         status = packets.STATUS_SATURATION if saturated else 0
         if packet.status != status or packet.masked:
             errors.append(f"{label}trailer status {packet.status}, masked {packet.masked}, "

@@ -104,8 +104,9 @@ Other results:
   structure the plan asked for.
 - Area is over the plan. Unplaced estimates give about 10.7 mm^2 for the 256 delay
   trackers, and the flop counts of the channel buffer (64k), aperture (43k), beam sum
-  (36k) and decimation shift registers (about 33k counted from the register widths, three
-  19-tap halfband stages on period-rate shift registers) exceed the budget.
+  (36k) and back end (36.8k, most of it the period-rate shift registers of the three
+  19-tap halfband stages, against 22.3k with the earlier 11-tap stages, Yosys
+  `synth -noabc` of `lbf_ddc`) exceed the budget.
 - Nothing has been synthesized or timed at full size and there is no layout: `make synth`
   and `make pnr` are not set up. Unit-level estimates exist only for the FFT and the delay
   generator.
@@ -115,10 +116,10 @@ Other results:
 - The SG13G2 SRAM macro mapping (`LBF_SG13G2_MACROS`) was simulated outside CI only.
 - The 66 dB numerical target is measured on the 16-bit I/Q at unit level (`ddc_accuracy`)
   but not yet through the whole top level with the 512-tap chirp.
-- `backend_order`, `top_unit_spectrum` and `top_point_echo` fail (`dv/known_failures.txt`):
-  the back-end reference model in `dv/model/` still implements the 11-tap halfband, the
-  table-only NCO and the 41-period back-end latency. Other top-level tests that compare
-  I/Q with that model fail for the same reason and were not run.
+- `top_unit_spectrum` and `top_point_echo` fail (`dv/known_failures.txt`): the back-end
+  reference model in `dv/model/` still implements the 11-tap halfband, the table-only NCO
+  and the 41-period back-end latency. Other top-level tests that compare I/Q with that
+  model fail for the same reason and were not run.
 - The FFT error bounds in the FFT section were measured on the model with about twice the
   margin, not derived as worst cases.
 - Admission does not check `START_DEPTH`. Below 32 (16 samples) the aperture weights are
