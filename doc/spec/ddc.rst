@@ -140,6 +140,9 @@ so the DC gain is exactly 1:
      - 73
      - 0
 
+The taps are constants of ``lbf_ddc_table_pkg``, and its generator checks them against
+the stopband and ripple of the next section.
+
 Stage s (s = 1, 2, 3) works on the sequence v[k] of its input, which is the mixer output
 for stage 1 and the output of stage s - 1 otherwise. I and Q of each beam are filtered
 separately. The stage filters when the line's decimation is at least 2^s (decimation code

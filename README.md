@@ -80,9 +80,11 @@ the stated size, unless another target is named.
 
 Other results:
 
-- At the top level a 128-tap point echo compresses to within 62 to 78 dB of the
-  `scipy.signal.oaconvolve` result, measured on the 16-bit I/Q (`top_point_echo`), and a
-  one-partition unit spectrum reproduces its input within 4 LSB (`top_unit_spectrum`).
+- At the top level a 128-tap point echo below full scale compresses to within 61 to 77 dB
+  of the `scipy.signal.oaconvolve` result, measured on the 16-bit I/Q (`top_point_echo`),
+  and a one-partition unit spectrum reproduces its input within 5 LSB
+  (`top_unit_spectrum`). Both figures were taken with the back-end model of the unit tests
+  in place of the reference model (see the known issues).
 - `make formal` proves by induction on an 8-channel control block that no line straddles
   two generations, that the scan entry comes from the descriptor's bank, that no swap
   happens during admission and that the shadow is never written while its lines are in
@@ -118,8 +120,10 @@ Other results:
   but not yet through the whole top level with the 512-tap chirp.
 - `top_unit_spectrum` and `top_point_echo` fail (`dv/known_failures.txt`): the back-end
   reference model in `dv/model/` still implements the 11-tap halfband, the table-only NCO
-  and the 41-period back-end latency. Other top-level tests that compare I/Q with that
-  model fail for the same reason and were not run.
+  and the 41-period back-end latency. With the back-end model of `dv/unit/ddc/check_ddc.py`
+  and the 72-period latency in its place, both checks pass on the same simulation runs.
+  Other top-level tests that compare I/Q with that model fail for the same reason and were
+  not run.
 - The FFT error bounds in the FFT section were measured on the model with about twice the
   margin, not derived as worst cases.
 - Admission does not check `START_DEPTH`. Below 32 (16 samples) the aperture weights are
