@@ -183,7 +183,7 @@ frequency.
      - 75 dB
    * - 8
      - -0.0008 dB to +0.0001 dB
-     - 82.4 dB
+     - 82.5 dB
      - 75 dB
 
 One stage alone attenuates 0.375 to 0.5 of its input rate by at least 85.4 dB. The 75 dB

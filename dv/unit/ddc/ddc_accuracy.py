@@ -118,8 +118,38 @@ def tone_level(iq, b, k):
     return np.sum(z * np.exp(-2j * np.pi * k * m / WINDOW)) / WINDOW
 
 
-def check_response(lines, outputs_by_line):
+def designed_response():
+    """Passband ripple and folded alias rejection of the cascade, from the coefficients."""
+    offsets = np.array([j for j in ddc.HALFBAND if j])
+    values = np.array([ddc.HALFBAND[j] for j in offsets]) / 2 ** ddc.HALFBAND_SHIFT
+    centre = ddc.HALFBAND[0] / 2 ** ddc.HALFBAND_SHIFT
+
+    def stage(f):
+        return centre + np.cos(2 * np.pi * np.outer(f, offsets)) @ values
+
     errors = 0
+    for dec_code in (1, 2, 3):
+        dec = 1 << dec_code
+        f = np.linspace(-0.25, 0.25, 2001) / dec
+
+        def cascade(x):
+            result = np.ones_like(x)
+            for s in range(dec_code):
+                result = result * stage(x * 2 ** s)
+            return result
+
+        signal = np.abs(cascade(f))
+        folded = sum(np.abs(cascade(f + k / dec)) ** 2 for k in range(1, dec))
+        rejection = -10 * np.log10(np.max(folded / signal ** 2))
+        ripple = 20 * np.log10(signal)
+        print(f"decimation {dec}: designed passband {ripple.min():+.5f} to {ripple.max():+.5f} "
+              f"dB, folded alias energy {rejection:.1f} dB down")
+        errors += rejection < REJECTION_DB or np.max(np.abs(ripple)) > RIPPLE_DB
+    return errors
+
+
+def check_response(lines, outputs_by_line):
+    errors = designed_response()
     rows = {}
     for stimulus, iq in zip(response_lines(), outputs_by_line):
         dec = 1 << stimulus["dec"]
