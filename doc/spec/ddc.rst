@@ -140,6 +140,9 @@ so the DC gain is exactly 1:
      - 73
      - 0
 
+The taps are constants of ``lbf_ddc_table_pkg``, and its generator checks them against
+the stopband and ripple of the next section.
+
 Stage s (s = 1, 2, 3) works on the sequence v[k] of its input, which is the mixer output
 for stage 1 and the output of stage s - 1 otherwise. I and Q of each beam are filtered
 separately. The stage filters when the line's decimation is at least 2^s (decimation code
@@ -180,7 +183,7 @@ frequency.
      - 75 dB
    * - 8
      - -0.0008 dB to +0.0001 dB
-     - 82.4 dB
+     - 82.5 dB
      - 75 dB
 
 One stage alone attenuates 0.375 to 0.5 of its input rate by at least 85.4 dB. The 75 dB

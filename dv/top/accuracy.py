@@ -17,7 +17,7 @@ FIRST_FIRE = 100
 TAIL = 9000  # ADC periods after the last fire
 
 # Alias rejection over the passband stated for decimation codes 1 to 3
-STATED_REJECTION = {1: 85.4, 2: 83.7, 3: 82.4}
+STATED_REJECTION = {1: 85.4, 2: 83.7, 3: 82.5}
 TONE_GAIN = 0x4000  # 4.0
 TONE_AMPLITUDE = 0.9
 TONE_RAMP = 256  # periods of each half-Hann edge

@@ -82,10 +82,10 @@ Other results:
 
 - At the top level the I/Q of a one-partition unit spectrum lie within 4, 5 and 6 LSB of
   the back end applied directly to the beam sums at decimation 2, 4 and 8
-  (`top_unit_spectrum_dec2`, `_dec4`, `_dec8`). A tone in the first alias band is rejected by 87.1 dB at decimation 2 and
-  91.7 dB at decimation 8 (`top_alias_tone`, stated 85.4 and 82.4 dB). After a 4-partition
-  line, a 1-partition line at the earliest legal period reaches 73.9 dB against its own
-  taps (`top_partition_drop`). A weaker 128-tap point echo compresses to within 61 to
+  (`top_unit_spectrum_dec2`, `_dec4`, `_dec8`). A tone in the first alias band is
+  rejected by 87.1 dB at decimation 2 and 91.7 dB at decimation 8 (`top_alias_tone`,
+  stated 85.4 and 82.5 dB). After a 4-partition line, a 1-partition line at the earliest
+  legal period reaches 73.9 dB against its own taps (`top_partition_drop`). A weaker 128-tap point echo compresses to within 61 to
   77 dB of the `scipy.signal.oaconvolve` result on lines beside and on its beam
   (`top_point_echo`).
 - `make formal` proves by induction on an 8-channel control block that no line straddles
@@ -109,8 +109,9 @@ Other results:
   structure the plan asked for.
 - Area is over the plan. Unplaced estimates give about 10.7 mm^2 for the 256 delay
   trackers, and the flop counts of the channel buffer (64k), aperture (43k), beam sum
-  (36k) and decimation shift registers (about 33k counted from the register widths, three
-  19-tap halfband stages on period-rate shift registers) exceed the budget.
+  (36k) and back end (36.8k, most of it the period-rate shift registers of the three
+  19-tap halfband stages, against 22.3k with the earlier 11-tap stages, Yosys
+  `synth -noabc` of `lbf_ddc`) exceed the budget.
 - Nothing has been synthesized or timed at full size and there is no layout: `make synth`
   and `make pnr` are not set up. Unit-level estimates exist only for the FFT and the delay
   generator.
