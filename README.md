@@ -75,14 +75,19 @@ the stated size, unless another target is named.
 |---|---|---|---|
 | Throughput | 8,192-sample lines at a PRI of 8,704, sink stalling 40% at decimation 2, nothing dropped or duplicated | 4 of 4 back-to-back lines complete and bit-exact, 16,384 of 16,384 I/Q samples, 512 taps, 128 channels, sink ready low in 39.9% of cycles | `top_throughput_128` |
 | Delay accuracy | every applied delay within 1/32 + 1/512 = 0.0332 sample of the geometric delay | worst 0.0316 sample (linear, steered to +-45 degrees, phased, convex and a 45-degree frame, full 8,192-sample lines, 128 channels) | `fe_delay_linear128`, `fe_delay_phased128`, `fe_delay_convex128`, `fe_frame45_128` |
-| Numerical accuracy | 512-tap chirp matched filter, error power 66 dB below the peak of a full-scale echo | 100.7 dB on the compression chain (forward FFT, filter, pair reorder, inverse FFT) against `scipy.signal.oaconvolve` | `pulse_chain` |
+| Numerical accuracy | 512-tap chirp matched filter, error power 66 dB below the peak of a full-scale echo | 16-bit I/Q at the top level against the double-precision chain from the captured beam sums, echo at the ADC range through the front end: 90.6, 90.8 and 91.5 dB at decimation 2, 4 and 8 (16 channels), 89.9 dB at decimation 2 (128 channels). Back-end RTL fed by the bit-exact compression models: 94.6, 93.3 and 94.0 dB at full-scale beam sums; 100.7 dB on the compression chain alone | `top_accuracy_dec2`, `top_accuracy_dec4`, `top_accuracy_dec8`, `top_accuracy_128`, `ddc_accuracy`, `pulse_chain` |
 | Reconfiguration latency | a full-bank commit takes effect by the second line boundary | second boundary at PRI_MIN with the request right after a swap (16 channels), first boundary at the target PRI (128 channels) | `top_commit_after_swap`, `top_commit_target_128`, `control_latency` |
 
 Other results:
 
-- At the top level a 128-tap point echo compresses to within 62 to 78 dB of the
-  `scipy.signal.oaconvolve` result, measured on the 16-bit I/Q (`top_point_echo`), and a
-  one-partition unit spectrum reproduces its input within 4 LSB (`top_unit_spectrum`).
+- At the top level the I/Q of a one-partition unit spectrum lie within 4, 5 and 6 LSB of
+  the back end applied directly to the beam sums at decimation 2, 4 and 8
+  (`top_unit_spectrum_dec2`, `_dec4`, `_dec8`). A tone in the first alias band is
+  rejected by 87.1 dB at decimation 2 and 91.7 dB at decimation 8 (`top_alias_tone`,
+  stated 85.4 and 82.5 dB). After a 4-partition line, a 1-partition line at the earliest
+  legal period reaches 73.9 dB against its own taps (`top_partition_drop`). A weaker 128-tap point echo compresses to within 61 to
+  77 dB of the `scipy.signal.oaconvolve` result on lines beside and on its beam
+  (`top_point_echo`).
 - `make formal` proves by induction on an 8-channel control block that no line straddles
   two generations, that the scan entry comes from the descriptor's bank, that no swap
   happens during admission and that the shadow is never written while its lines are in
@@ -104,7 +109,9 @@ Other results:
   structure the plan asked for.
 - Area is over the plan. Unplaced estimates give about 10.7 mm^2 for the 256 delay
   trackers, and the flop counts of the channel buffer (64k), aperture (43k), beam sum
-  (36k) and decimation shift registers (18k) exceed the budget.
+  (36k) and back end (36.8k, most of it the period-rate shift registers of the three
+  19-tap halfband stages, against 22.3k with the earlier 11-tap stages, Yosys
+  `synth -noabc` of `lbf_ddc`) exceed the budget.
 - Nothing has been synthesized or timed at full size and there is no layout: `make synth`
   and `make pnr` are not set up. Unit-level estimates exist only for the FFT and the delay
   generator.
@@ -112,10 +119,11 @@ Other results:
 - The framer has no formal proof of "nothing lost or duplicated". Only the commit logic is
   proved.
 - The SG13G2 SRAM macro mapping (`LBF_SG13G2_MACROS`) was simulated outside CI only.
-- The 66 dB numerical target is measured on the compression chain only. The 512-tap chirp
-  has not been measured at the top level through the gain, NCO and decimation, and the
-  128-tap point echo there shows 62.1 dB on one line (`top_point_echo`), so the target
-  may be missed on the 16-bit I/Q.
+- The top-level accuracy echo has the same sign on every beam, because it comes from one
+  point target, not the +, -, +, - beam signs of the measurement definition.
+- The alias-tone figures include the in-band noise of the unit-spectrum round trip and
+  the ADC quantization at the alias frequency, so they lie up to 2.5 dB from the rejection
+  of the specified stages at those tones (89.6 and 91.9 dB).
 - The FFT error bounds in the FFT section were measured on the model with about twice the
   margin, not derived as worst cases.
 - Admission does not check `START_DEPTH`. Below 32 (16 samples) the aperture weights are
