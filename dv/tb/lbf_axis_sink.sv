@@ -1,7 +1,9 @@
 // AXI4-Stream sink with random backpressure and a beat log.
 module lbf_axis_sink
   import lbf_pkg::*;
-(
+#(
+    parameter string FILE_NAME = "packets.txt"
+) (
     input  logic              clk_i,
     input  logic              rst_ni,
     input  logic [AXIS_W-1:0] tdata_i,
@@ -37,8 +39,8 @@ module lbf_axis_sink
     packets = 0;
     errors = 0;
     held = 1'b0;
-    log_file = $fopen("packets.txt", "w");
-    if (log_file == 0) $fatal(1, "cannot open packets.txt");
+    log_file = $fopen(FILE_NAME, "w");
+    if (log_file == 0) $fatal(1, "cannot open %s", FILE_NAME);
   end
 
   final if (log_file != 0) $fclose(log_file);

@@ -2,10 +2,14 @@
 module lbf_tb_top
   import lbf_pkg::*;
 #(
-    parameter int unsigned NUM_CHANNELS = 16
+    parameter int unsigned NUM_CHANNELS = 16,
+    parameter int unsigned NUM_CHIPS = 1  // 2: a partner chip feeds our cascade inputs
 );
 
-  localparam int unsigned ROW_W = NUM_CHANNELS * ADC_W;
+  localparam int unsigned NUM_LANES = NUM_CHIPS * NUM_CHANNELS;
+  localparam int unsigned ROW_W = NUM_LANES * ADC_W;
+  localparam int unsigned OUR_LANE = (NUM_CHIPS - 1) * NUM_CHANNELS;  // lanes of the partner first
+  localparam int unsigned SKEW_HISTORY = 512;  // cycles
 
   // CLOCK AND RESET
   logic clk;
@@ -21,6 +25,7 @@ module lbf_tb_top
 
   // DUT PORTS
   logic adc_valid;
+  logic [ADC_W-1:0] lane_data[NUM_LANES];
   logic [ADC_W-1:0] adc_data[NUM_CHANNELS];
   logic tx_fire;
   logic [LINE_INDEX_W-1:0] tx_line;
@@ -34,6 +39,12 @@ module lbf_tb_top
   logic pready;
   logic [31:0] prdata;
   logic pslverr;
+  logic our_psel;
+  logic our_penable;
+  logic our_pready;
+  logic [31:0] our_prdata;
+  logic our_pslverr;
+  int unsigned apb_chip;  // chip the APB master talks to, ours is NUM_CHIPS - 1
   logic [AXIS_W-1:0] tdata;
   logic tvalid;
   logic tready;
@@ -50,6 +61,32 @@ module lbf_tb_top
   logic irq;
   logic post_en;
 
+  // PARTNER CHIP PORTS
+  logic partner_pready;
+  logic [31:0] partner_prdata;
+  logic partner_pslverr;
+  logic partner_tvalid;
+  int unsigned partner_errors;  // sink errors of the partner chip
+  logic bfm_valid;  // the cascade model drives the first chip's inputs
+  logic bfm_first;
+  logic [CAS_TAG_W-1:0] bfm_tag;
+  logic [NUM_BEAMS-1:0][SUM_W-1:0] bfm_sum;
+  logic first_valid;  // cascade output of the first chip, seen by the cascade model
+  logic first_first;
+  logic [CAS_TAG_W-1:0] first_tag;
+  logic [NUM_BEAMS-1:0][SUM_W-1:0] first_sum;
+  int unsigned cas_skew;  // periods between the partner chip's output and our input
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_our_lane
+    assign adc_data[c] = lane_data[OUR_LANE+c];
+  end
+
+  assign our_psel = psel && apb_chip == NUM_CHIPS - 1;
+  assign our_penable = penable && apb_chip == NUM_CHIPS - 1;
+  assign pready = (apb_chip == NUM_CHIPS - 1) ? our_pready : partner_pready;
+  assign prdata = (apb_chip == NUM_CHIPS - 1) ? our_prdata : partner_prdata;
+  assign pslverr = (apb_chip == NUM_CHIPS - 1) ? our_pslverr : partner_pslverr;
+
   lbf_top #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_dut (
@@ -60,15 +97,15 @@ module lbf_tb_top
       .tx_fire_i      (tx_fire),
       .tx_line_i      (tx_line),
       .paddr_i        (paddr),
-      .psel_i         (psel),
-      .penable_i      (penable),
+      .psel_i         (our_psel),
+      .penable_i      (our_penable),
       .pwrite_i       (pwrite),
       .pwdata_i       (pwdata),
       .pstrb_i        (pstrb),
       .pprot_i        (pprot),
-      .pready_o       (pready),
-      .prdata_o       (prdata),
-      .pslverr_o      (pslverr),
+      .pready_o       (our_pready),
+      .prdata_o       (our_prdata),
+      .pslverr_o      (our_pslverr),
       .m_axis_tdata_o (tdata),
       .m_axis_tvalid_o(tvalid),
       .m_axis_tready_i(tready),
@@ -119,7 +156,7 @@ module lbf_tb_top
 
   function automatic logic [ROW_W-1:0] idle_row();
     logic [ROW_W-1:0] row;
-    for (int c = 0; c < NUM_CHANNELS; c++) row[c*ADC_W+:ADC_W] = 12'h800;
+    for (int c = 0; c < NUM_LANES; c++) row[c*ADC_W+:ADC_W] = 12'h800;
     return row;
   endfunction
 
@@ -160,7 +197,7 @@ module lbf_tb_top
     end
   end
 
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_lane
+  for (genvar c = 0; c < NUM_LANES; c++) begin : g_lane
     lbf_adc_bfm #(
         .CHANNEL(c)
     ) u_adc (
@@ -171,7 +208,7 @@ module lbf_tb_top
         .ramp_start_i(ramp_start),
         .ramp_en_i   (ramp_en),
         .ramp_error_i(ramp_error_channel == c && period_q == ramp_error_period && phase_q == 0),
-        .data_o      (adc_data[c])
+        .data_o      (lane_data[c])
     );
   end
 
@@ -212,21 +249,136 @@ module lbf_tb_top
   lbf_cascade_bfm u_cascade (
       .clk_i        (clk),
       .strobe_next_i(strobe_next),
-      .cas_valid_o  (cas_valid_in),
-      .cas_first_o  (cas_first_in),
-      .cas_tag_o    (cas_tag_in),
-      .cas_sum_o    (cas_sum_in),
-      .cas_valid_i  (cas_valid_out),
-      .cas_first_i  (cas_first_out),
-      .cas_tag_i    (cas_tag_out),
-      .cas_sum_i    (cas_sum_out)
+      .period_next_i(period_next),
+      .base_i       (dut_base),
+      .cas_valid_o  (bfm_valid),
+      .cas_first_o  (bfm_first),
+      .cas_tag_o    (bfm_tag),
+      .cas_sum_o    (bfm_sum),
+      .cas_valid_i  (first_valid),
+      .cas_first_i  (first_first),
+      .cas_tag_i    (first_tag),
+      .cas_sum_i    (first_sum)
   );
+
+  // PARTNER CHIP
+  // The first chip takes lanes 0 to NUM_CHANNELS - 1 and the cascade model's sums. Its
+  // cascade output reaches ours through a delay of cas_skew periods.
+  if (NUM_CHIPS == 1) begin : g_single
+    assign cas_valid_in = bfm_valid;
+    assign cas_first_in = bfm_first;
+    assign cas_tag_in = bfm_tag;
+    assign cas_sum_in = bfm_sum;
+    assign first_valid = cas_valid_out;
+    assign first_first = cas_first_out;
+    assign first_tag = cas_tag_out;
+    assign first_sum = cas_sum_out;
+    assign partner_pready = 1'b0;
+    assign partner_prdata = '0;
+    assign partner_pslverr = 1'b0;
+    assign partner_tvalid = 1'b0;
+    assign partner_errors = 0;
+  end else begin : g_partner
+    typedef struct packed {
+      logic                            valid;
+      logic                            first;
+      logic [CAS_TAG_W-1:0]            tag;
+      logic [NUM_BEAMS-1:0][SUM_W-1:0] sum;
+    } cas_word_t;
+
+    logic [ADC_W-1:0] partner_adc[NUM_CHANNELS];
+    logic partner_psel;
+    logic partner_penable;
+    logic [AXIS_W-1:0] partner_tdata;
+    logic partner_tready;
+    logic partner_tlast;
+    logic partner_tuser;
+    logic partner_irq;
+    cas_word_t partner_out;
+    cas_word_t history[SKEW_HISTORY];
+    cas_word_t delayed_q;
+
+    for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_lane
+      assign partner_adc[c] = lane_data[c];
+    end
+    assign partner_psel = psel && apb_chip == 0;
+    assign partner_penable = penable && apb_chip == 0;
+
+    lbf_top #(
+        .NUM_CHANNELS(NUM_CHANNELS)
+    ) u_partner (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .adc_valid_i    (adc_valid),
+        .adc_data_i     (partner_adc),
+        .tx_fire_i      (tx_fire),
+        .tx_line_i      (tx_line),
+        .paddr_i        (paddr),
+        .psel_i         (partner_psel),
+        .penable_i      (partner_penable),
+        .pwrite_i       (pwrite),
+        .pwdata_i       (pwdata),
+        .pstrb_i        (pstrb),
+        .pprot_i        (pprot),
+        .pready_o       (partner_pready),
+        .prdata_o       (partner_prdata),
+        .pslverr_o      (partner_pslverr),
+        .m_axis_tdata_o (partner_tdata),
+        .m_axis_tvalid_o(partner_tvalid),
+        .m_axis_tready_i(partner_tready),
+        .m_axis_tlast_o (partner_tlast),
+        .m_axis_tuser_o (partner_tuser),
+        .cas_valid_i    (bfm_valid),
+        .cas_first_i    (bfm_first),
+        .cas_tag_i      (bfm_tag),
+        .cas_sum_i      (bfm_sum),
+        .cas_valid_o    (partner_out.valid),
+        .cas_first_o    (partner_out.first),
+        .cas_tag_o      (partner_out.tag),
+        .cas_sum_o      (partner_out.sum),
+        .irq_o          (partner_irq),
+        .post_en_i      (post_en)
+    );
+
+    lbf_axis_sink #(
+        .FILE_NAME("packets_partner.txt")
+    ) u_sink (
+        .clk_i   (clk),
+        .rst_ni  (rst_n),
+        .tdata_i (partner_tdata),
+        .tvalid_i(partner_tvalid),
+        .tready_o(partner_tready),
+        .tlast_i (partner_tlast),
+        .tuser_i (partner_tuser)
+    );
+
+    assign partner_errors = u_sink.errors;
+    assign first_valid = partner_out.valid;
+    assign first_first = partner_out.first;
+    assign first_tag = partner_out.tag;
+    assign first_sum = partner_out.sum;
+
+    // SKEW DELAY
+    // history holds the partner's output of every cycle, and delayed_q drives the next
+    // cycle with the output of 2 cas_skew cycles before it.
+    always @(posedge clk) begin
+      history[cycle%SKEW_HISTORY] <= partner_out;
+      delayed_q <= history[(cycle+1-2*cas_skew)%SKEW_HISTORY];
+    end
+
+    assign cas_valid_in = (cas_skew == 0) ? partner_out.valid : delayed_q.valid;
+    assign cas_first_in = (cas_skew == 0) ? partner_out.first : delayed_q.first;
+    assign cas_tag_in = (cas_skew == 0) ? partner_out.tag : delayed_q.tag;
+    assign cas_sum_in = (cas_skew == 0) ? partner_out.sum : delayed_q.sum;
+  end
 
   initial begin
     log_file = $fopen("tb.log", "w");
     fire_file = $fopen("fires.txt", "w");
     errors = 0;
     irq_q = 1'b0;
+    apb_chip = NUM_CHIPS - 1;
+    cas_skew = 0;
     cycle = 0;
     release_cycle = 0;
   end
@@ -258,10 +410,14 @@ module lbf_tb_top
     if (rst_n && irq !== irq_q) note($sformatf("irq %0b", irq));
     irq_q <= irq;
 
-    // Nothing is accepted or offered in reset and in the two cycles after it.
-    if (!rst_n || cycle < release_cycle + 2) begin
-      if (pready === 1'b1) fail("pready_o high in reset or right after it");
-      if (tvalid === 1'b1) fail("m_axis_tvalid_o high in reset or right after it");
+    // Nothing is accepted or offered in reset and in the two cycles after it. The first
+    // cycle is left out, because reset asserted at time 0 reaches the flops at the first
+    // clock edge in simulation.
+    if ((!rst_n || cycle < release_cycle + 2) && cycle > 1) begin
+      if (our_pready === 1'b1 || partner_pready === 1'b1)
+        fail("pready_o high in reset or right after it");
+      if (tvalid === 1'b1 || partner_tvalid === 1'b1)
+        fail("m_axis_tvalid_o high in reset or right after it");
     end
   end
 
@@ -276,6 +432,7 @@ module lbf_tb_top
     dut_base_valid = 1'b0;
     u_apb.start_now = 1'b1;
     u_sink.mark("reset");
+    u_cascade.mark("reset");
     $fdisplay(fire_file, "# reset");
   endtask
 
@@ -315,8 +472,8 @@ module lbf_tb_top
     if (file == 0) $fatal(1, "cannot open adc file %s", file_name);
     adc_rows.delete();
     while ($fgets(line, file) > 0) begin
-      if (line.len() < 3 * NUM_CHANNELS) continue;
-      for (int c = 0; c < NUM_CHANNELS; c++)
+      if (line.len() < 3 * NUM_LANES) continue;
+      for (int c = 0; c < NUM_LANES; c++)
         row[c*ADC_W+:ADC_W] = ADC_W'(line.substr(3 * c, 3 * c + 2).atohex());
       adc_rows.push_back(row);
     end
@@ -452,6 +609,27 @@ module lbf_tb_top
           void'($sscanf(line, "%s %h %d %h", command, a, number, b));
           u_cascade.send_line(a[CAS_TAG_W-1:0], int'(number), b[SUM_W-1:0]);
         end
+        "cascade_play": begin
+          int samples;
+          void'($sscanf(line, "%s %s %d", command, text, number));
+          if (origin + number <= period_q) fail($sformatf("cascade start %0d is in the past", number));
+          u_cascade.load(text, origin + number, samples);
+          note($sformatf("cascade %s, %0d samples from period %0d", text, samples, number));
+        end
+        "cascade_stop": begin
+          void'($sscanf(line, "%s %d", command, number));
+          u_cascade.clear_from(origin + number);
+        end
+        "cascade_skew": begin
+          void'($sscanf(line, "%s %d", command, number));
+          if (number < 0 || 2 * number + 2 > SKEW_HISTORY) $fatal(1, "cascade skew %0d", number);
+          cas_skew = int'(number);
+        end
+        "chip": begin
+          void'($sscanf(line, "%s %d", command, number));
+          if (number < 0 || number >= NUM_CHIPS) $fatal(1, "no chip %0d", number);
+          apb_chip = int'(number);
+        end
         "end": break;
         default: $fatal(1, "unknown script command '%s'", command);
       endcase
@@ -474,7 +652,7 @@ module lbf_tb_top
 
     run_script(script);
 
-    errors += u_sink.errors;
+    errors += u_sink.errors + partner_errors;
     $display("sink: %0d packets, %0d beats, ready low in %0d of %0d cycles (%.1f%%)",
              u_sink.packets, u_sink.beats, u_sink.stall_cycles, u_sink.cycles,
              100.0 * real'(u_sink.stall_cycles) / real'(u_sink.cycles));

@@ -26,6 +26,11 @@ IRQ_STATUS = 0x028
 FIRE_REFUSED = 0x030
 FIRE_DROPPED = 0x034
 LINES_DROPPED = 0x038
+CASCADE = 0x044
+CAS_LATE = 0x048
+CAS_MISMATCH = 0x04C
+CAS_STALE = 0x050
+CAS_OVERFLOW = 0x054
 ID_VALUE = 0x4C42_0100
 
 CTRL_FREEZE = 1 << 0
@@ -45,10 +50,14 @@ IRQ_CRC_FAIL = 1 << 2
 IRQ_COMMIT_ABORT = 1 << 3
 IRQ_COMMIT_DONE = 1 << 4
 IRQ_FROZEN = 1 << 5
+IRQ_CASCADE = 1 << 9
+
+CASCADE_ENABLE = 1 << 8
 
 # SCHEDULE
 L_MAX = 719
 SLOT_LEAD = 2
+CAS_LEAD = 2
 PRI_MIN = 1280
 FFT_CYCLES = 142
 FILTER_CYCLES = 7
@@ -56,9 +65,9 @@ REORDER_CYCLES = 120
 DDC_PERIODS = 41
 
 
-def header_period(fire, discard):
+def header_period(fire, discard, k=0):
     """Period in which the packer writes a line's header, from the schedule of the spec."""
-    slot = fire + L_MAX + 128 + SLOT_LEAD
+    slot = fire + L_MAX + k + CAS_LEAD + 128 + SLOT_LEAD
     last_cycle = 2 * slot + 255 + 2 * FFT_CYCLES + FILTER_CYCLES + REORDER_CYCLES
     return last_cycle // 2 + 2 + discard + DDC_PERIODS
 
@@ -167,7 +176,7 @@ def read_fires(work):
 class Checker:
     """Packets of a run against the model, line by line, as the scripted fires expect."""
 
-    def __init__(self, work):
+    def __init__(self, work, packet_file="packets.txt", first_lane=0):
         self.work = Path(work)
         self.expect = load_expect(work)
         self.num_channels = self.expect["num_channels"]
@@ -175,8 +184,10 @@ class Checker:
         self.banks = {int(g): banks.load(self.work / f, self.num_channels)
                       for g, f in self.expect["banks"].items()}
         codes = phantom.read_adc(self.work / self.expect["adc"])
-        self.samples = frontend.ingest(codes.reshape(-1, self.num_channels))
-        beats = packets.read_beats(self.work / "packets.txt")
+        lanes = self.expect.get("lanes", self.num_channels)
+        codes = codes.reshape(-1, lanes)[:, first_lane:first_lane + self.num_channels]
+        self.samples = frontend.ingest(codes)
+        beats = packets.read_beats(self.work / packet_file)
         segment = self.expect.get("segment", 0)
         beats = [b for b in beats if b[3] == segment]
         self.packets, framing = packets.parse(beats)
@@ -215,10 +226,12 @@ class Checker:
         expect = self.model(packet.generation, line, period)
         self.errors += packets.compare_iq(packet, expect.iq, label=label)
         if not packet.dropped:
-            status = (packet.status >> 1) & 1, (packet.status >> 3) & 1, packet.masked
-            wanted = int(expect.trk_fault), int(expect.saturation), expect.masked
+            status = ((packet.status >> 1) & 1, (packet.status >> 3) & 1, packet.masked,
+                      packet.status & packets.STATUS_CASCADE)
+            wanted = (int(expect.trk_fault), int(expect.saturation), expect.masked,
+                      expect.cascade_status)
             if status != wanted:
-                self.error(label + f"trailer (fault, saturation, masked) {status}, "
+                self.error(label + f"trailer (fault, saturation, masked, cascade) {status}, "
                            f"expected {wanted}")
 
     def check_lines(self):

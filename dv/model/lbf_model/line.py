@@ -13,10 +13,12 @@ class LineExpect:
     masked: int
     trk_fault: bool
     saturation: bool
+    cascade_status: int = 0  # trailer bits 2, 4 and 5
 
     @property
     def status(self):
-        return ((1 << 1) * self.trk_fault | (1 << 3) * self.saturation, self.masked)
+        return ((1 << 1) * self.trk_fault | (1 << 3) * self.saturation | self.cascade_status,
+                self.masked)
 
 
 def back_end(bank, entry, sums):

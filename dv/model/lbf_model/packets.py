@@ -10,6 +10,9 @@ STATUS_DROPPED = 1 << 0
 STATUS_TRK_FAULT = 1 << 1
 STATUS_CASCADE_LATE = 1 << 2
 STATUS_SATURATION = 1 << 3
+STATUS_CASCADE_MISMATCH = 1 << 4
+STATUS_CASCADE_OVERFLOW = 1 << 5
+STATUS_CASCADE = STATUS_CASCADE_LATE | STATUS_CASCADE_MISMATCH | STATUS_CASCADE_OVERFLOW
 
 
 def bits(value, high, low):
@@ -114,8 +117,8 @@ def decode(beats):
     packet.partitions = bits(head1, 57, 55)
     packet.reserved1 = bits(head1, 63, 58)
     trailer = beats[-1][0]
-    packet.status = bits(trailer, 3, 0)
-    packet.trailer_reserved = bits(trailer, 15, 4) | (bits(trailer, 63, 32) << 12)
+    packet.status = bits(trailer, 5, 0)
+    packet.trailer_reserved = bits(trailer, 15, 6) | (bits(trailer, 63, 32) << 10)
     packet.masked = bits(trailer, 31, 16)
 
     payload = [d for d, _, _, _ in beats[HEADER_BEATS:-1]]

@@ -1,0 +1,445 @@
+import math
+
+import numpy as np
+
+import toplib as t
+from lbf_model import cascade as cas  # noqa: E402
+
+CHANNELS = 16  # per chip
+LANES = 2 * CHANNELS  # elements 0 to 15 on the partner chip, 16 to 31 on ours
+SAMPLES = 256
+PRI = 1400
+FIRST_FIRE = 100
+GENERATION = 1
+DEPTHS = (40.0, 90.0, 130.0)  # point targets along beams 1 and 2, samples
+
+
+# CONFIGURATION
+def two_chip_scan(num_lines=4):
+    """Lines of a 32-element linear array, with one latency that suits both halves."""
+    array = t.geometry.linear_array(LANES)
+    ex, _ = array.position
+    scan = t.geometry.Scan(array, start_depth=32, aperture_slope=t.geometry.f_number_slope(1.0))
+    centers = np.linspace(ex[4], ex[-5], num_lines)
+    for line, center in enumerate(centers):
+        theta = math.radians((-10, 0, 12, 5)[line % 4])
+        scan.entries.append(t.geometry.ScanEntry(
+            t.geometry.linear_beams(array, center, theta), SAMPLES, decimation=1))
+    chips = chip_banks(scan)
+    for line, entry in enumerate(scan.entries):
+        low, high = t.geometry.L_MIN, t.geometry.L_MAX
+        for bank in chips:
+            bank_low, bank_high = t.frontend.latency_bounds(bank, line, CHANNELS)
+            low, high = max(low, bank_low), min(high, bank_high)
+        if low > high:
+            raise ValueError(f"line {line}: no latency suits both chips")
+        entry.latency = low
+    return scan
+
+
+def chip_banks(scan, **settings):
+    """Bank of the partner chip (elements 0 to 15) and of ours (16 to 31)."""
+    words = scan.array.element_words()
+    result = []
+    for chip in range(2):
+        bank = t.banks.from_scan(scan, CHANNELS, **settings)
+        bank.elements = words[chip * CHANNELS:(chip + 1) * CHANNELS]
+        result.append(bank)
+    return result
+
+
+def phantom_codes(scan, fires, periods):
+    targets = [t.phantom.target_on_beam(beam, r, 0.3)
+               for entry in scan.entries for beam in entry.beams[1:3] for r in DEPTHS]
+    signal = np.zeros((periods, LANES))
+    for period, line in fires:
+        transmit = t.phantom.Transmit.along(scan.entries[line].beams[1])
+        signal += t.phantom.echoes(scan.array, targets, transmit, periods, period)
+    signal += 0.02 * np.random.default_rng(5).standard_normal(signal.shape)
+    return t.phantom.adc_codes(signal)
+
+
+# MODEL
+class Model:
+    """Front ends of both chips, the partner stream at our inputs and our packets."""
+
+    def __init__(self, partner_bank, our_bank, codes, origin=0):
+        self.banks = (partner_bank, our_bank)
+        samples = t.frontend.ingest(codes)
+        self.samples = (samples[:, :CHANNELS], samples[:, CHANNELS:])
+        self.origin = origin
+        self.fronts = {}
+
+    def front(self, chip, line, period):
+        key = (chip, line, period)
+        if key not in self.fronts:
+            self.fronts[key] = t.frontend.run_line(self.banks[chip], line, self.samples[chip],
+                                                   period, self.origin + period)
+        return self.fronts[key]
+
+    def start(self, line, period):
+        """Period in which our sample 0 leaves the adder trees and cas_*_o."""
+        return period + self.banks[1].entry(line)["latency"]
+
+    def partner_stream(self, partners, phase):
+        """Partner samples at our inputs from the scripted partner lines, in the tick cycle
+        (phase 0, the cascade model) or the second cycle (1, a partner chip)."""
+        stream = []
+        for item in partners:
+            line, period = item["line"], item["period"]
+            sums = self.front(0, line, period).sums
+            begin = item.get("start", self.start(line, period) + item.get("skew", 0))
+            line_tag = cas.tag(line, item.get("generation", GENERATION))
+            stream += cas.line_stream(line_tag, sums, begin, item.get("gaps", ()),
+                                      item.get("stop"), phase)
+        return stream
+
+    def cascade(self, fires, partners, k_of, phase):
+        """Cascade results of our lines in fire order, with K per fire, and the counts."""
+        stream = self.partner_stream(partners, phase)
+        ours = [cas.OurLine(cas.tag(line, GENERATION), period,
+                            self.banks[1].entry(line)["latency"], k_of(period),
+                            self.front(1, line, period).sums)
+                for period, line in fires]
+        return cas.run(ours, stream)
+
+    def line(self, line, period, result):
+        bank = self.banks[1]
+        front = self.front(1, line, period)
+        rf, iq, saturation = t.lines.back_end(bank, bank.entry(line), result.sums)
+        return t.lines.LineExpect(iq, result.sums, rf, front.masked, front.trk_fault,
+                                  saturation, result.status)
+
+
+def fit_shift(model, fires, partners, k_of, phase, headroom=0.5):
+    for bank in model.banks:
+        bank.output_shift = 0
+    peak = 1
+    results, _ = model.cascade(fires, partners, k_of, phase)
+    for (period, line), result in zip(fires, results):
+        for sums in (result.sums, model.front(0, line, period).sums):
+            _, iq, _ = t.lines.back_end(model.banks[1], model.banks[1].entry(line), sums)
+            peak = max(peak, int(np.abs(iq.real).max()), int(np.abs(iq.imag).max()))
+    shift = max(0, math.ceil(math.log2(peak / (headroom * 32767))))
+    for bank in model.banks:
+        bank.output_shift = shift
+
+
+def k_schedule(changes):
+    """K of a line from [(first fire period, K), ...]."""
+    def k_of(period):
+        value = 0
+        for start, k in changes:
+            if period >= start:
+                value = k
+        return value
+    return k_of
+
+
+# CASES
+def case_two_chip():
+    k = 6
+    skews = [0, 3, k, k + 1, 0]
+    fires = [(FIRST_FIRE + PRI * i, i % 4) for i in range(len(skews))]
+    partners = [dict(period=p, line=l, skew=s) for (p, l), s in zip(fires, skews)]
+    return dict(chips=2, k=[(0, k)], fires=fires, partners=partners, sink=70)
+
+
+def case_late():
+    k = 4
+    fires = [(FIRST_FIRE + PRI * i, i % 4) for i in range(4)]
+    partners = [dict(period=fires[0][0], line=fires[0][1], skew=k),
+                dict(period=fires[1][0], line=fires[1][1], skew=k + 3),
+                dict(period=fires[2][0], line=fires[2][1], skew=1, gaps=[(100, k)]),
+                dict(period=fires[3][0], line=fires[3][1], skew=0)]
+    return dict(chips=1, k=[(0, k)], fires=fires, partners=partners, sink=80)
+
+
+def case_stop():
+    k = 5
+    fires = [(FIRST_FIRE + PRI * i, i % 4) for i in range(3)]
+    partners = [dict(period=fires[0][0], line=fires[0][1], skew=2),
+                dict(period=fires[1][0], line=fires[1][1], skew=2, stop=150),
+                dict(period=fires[2][0], line=fires[2][1], skew=2)]
+    return dict(chips=1, k=[(0, k)], fires=fires, partners=partners, sink=80)
+
+
+def case_generation():
+    k = 3
+    fires = [(FIRST_FIRE + PRI * i, i % 4) for i in range(3)]
+    partners = [dict(period=fires[0][0], line=fires[0][1], skew=1),
+                dict(period=fires[1][0], line=fires[1][1], skew=1, generation=GENERATION + 1),
+                dict(period=fires[2][0], line=fires[2][1], skew=1)]
+    return dict(chips=1, k=[(0, k)], fires=fires, partners=partners, sink=80)
+
+
+def case_k_change():
+    # Line 0 at K = 2, then K = 10 written while idle. A write of K = 3 while line 1 is
+    # in flight is refused: its partner at skew 8 would be late if K had dropped to 3.
+    gap = 2600
+    fires = [(FIRST_FIRE, 0), (FIRST_FIRE + gap, 1), (FIRST_FIRE + gap + PRI, 2)]
+    partners = [dict(period=fires[0][0], line=0, skew=2),
+                dict(period=fires[1][0], line=1, skew=8),
+                dict(period=fires[2][0], line=2, skew=10)]
+    return dict(chips=1, k=[(0, 2), (fires[1][0], 10)], fires=fires, partners=partners,
+                sink=100, refused_k=3)
+
+
+def case_early_stale():
+    # Line 0's partner runs 70 periods early and fills the FIFO. A second partner line
+    # with line 0's tag arrives while line 1 waits for its own, and is discarded as older.
+    k = 4
+    fires = [(FIRST_FIRE + PRI * i, i % 4) for i in range(3)]
+    start1 = fires[1][0] + 464 - 200
+    partners = [dict(period=fires[0][0], line=fires[0][1], skew=-70),
+                dict(period=fires[0][0], line=fires[0][1], start=start1, stop=100),
+                dict(period=fires[1][0], line=fires[1][1], skew=1),
+                dict(period=fires[2][0], line=fires[2][1], skew=k)]
+    return dict(chips=1, k=[(0, k)], fires=fires, partners=partners, sink=80)
+
+
+CASES = {
+    "top_cascade_early_stale": case_early_stale,
+    "top_cascade_two_chip": case_two_chip,
+    "top_cascade_late": case_late,
+    "top_cascade_stop": case_stop,
+    "top_cascade_generation": case_generation,
+    "top_cascade_k_change": case_k_change,
+}
+
+
+# PREPARATION
+def cascade_word(k, enable=True):
+    return k | (t.CASCADE_ENABLE if enable else 0)
+
+
+def commit_both(s, banks, chips):
+    """Load and commit our bank, and the partner chip's bank when it is simulated."""
+    for chip, bank in ((0, banks[0]), (1, banks[1]))[2 - chips:]:
+        if chips == 2:
+            s(f"chip {chip}")
+        s.reg_write(t.IRQ_ENABLE, t.IRQ_CASCADE)
+        s(f"load_bank bank_{chip}.txt")
+        s.commit(bank.crc(), GENERATION)
+
+
+def prepare(work):
+    if work.name == "top_cascade_reset":
+        prepare_reset(work)
+        return
+    case = CASES[work.name]()
+    fires, partners = case["fires"], case["partners"]
+    k_of = k_schedule(case["k"])
+    scan = two_chip_scan()
+    banks = chip_banks(scan, spectra=t.backend.unit_spectra(),
+                       nco_step=round(5 / 32 * (1 << 16)))
+    periods = fires[-1][0] + PRI + 200
+    codes = phantom_codes(scan, fires, periods)
+    model = Model(*banks, codes)
+    phase = 1 if case["chips"] == 2 else 0
+    fit_shift(model, fires, partners, k_of, phase)
+    results, total = model.cascade(fires, partners, k_of, phase)
+    for chip, bank in enumerate(banks):
+        bank.write(work / f"bank_{chip}.txt")
+    t.phantom.write_adc(work / "adc.txt", codes)
+
+    s = t.Script()
+    commit_both(s, banks, case["chips"])
+    if case["chips"] == 2:
+        s("chip 1")
+    s.reg_write(t.CASCADE, cascade_word(case["k"][0][1]))
+    s.reg_read(t.CASCADE, cascade_word(case["k"][0][1]))
+    s(f"sink {case['sink']} 3")
+    s("adc adc.txt")
+    for period, line in fires:
+        s.fire(period, line)
+    if case["chips"] == 1:
+        stream = model.partner_stream(partners, phase)
+        start = min(sample.period for sample in stream)
+        cas.write_stream(work / "partner.txt", stream, start)
+        s(f"cascade_play partner.txt {start}")
+    else:
+        s(f"cascade_skew {partners[0].get('skew', 0)}")
+
+    for index, (period, line) in enumerate(fires):
+        if case["chips"] == 2 and index > 0:
+            s(f"wait_until {period - 60}")
+            s(f"cascade_skew {partners[index].get('skew', 0)}")
+        if index > 0 and k_of(period) != k_of(fires[index - 1][0]):
+            # K changes while no line is in flight
+            s(f"wait_packets {index}")
+            s.reg_write(t.CASCADE, cascade_word(k_of(period)))
+            s.reg_read(t.CASCADE, cascade_word(k_of(period)))
+        if "refused_k" in case and index == 1:
+            s(f"wait_until {period + 300}")
+            s(f"apb_expect_error {t.CASCADE:05x} {cascade_word(case['refused_k']):08x}")
+            s(f"apb_expect_error {t.CASCADE:05x} {cascade_word(k_of(period), False):08x}")
+            s.reg_read(t.CASCADE, cascade_word(k_of(period)))
+
+    s(f"wait_packets {len(fires)}")
+    s.reg_read(t.CAS_LATE, total["late"])
+    s.reg_read(t.CAS_MISMATCH, total["mismatch"])
+    s.reg_read(t.CAS_STALE, total["stale"])
+    s.reg_read(t.CAS_OVERFLOW, total["overflow"])
+    flagged = any(total.values())
+    s.reg_read(t.IRQ_RAW, t.IRQ_CASCADE if flagged else 0, t.IRQ_CASCADE)
+    s.write(work / "script.txt")
+
+    t.save_expect(work, num_channels=CHANNELS, lanes=LANES, adc="adc.txt",
+                  banks={str(GENERATION): "bank_1.txt"}, partner_bank="bank_0.txt",
+                  chips=case["chips"], k=case["k"], partners=partners,
+                  lines=[dict(period=p, line=l, generation=GENERATION) for p, l in fires],
+                  status=[r.status for r in results], counts=total)
+
+
+def prepare_reset(work):
+    """Reset in the middle of a line with the partner running, an APB read in the first
+    cycle after it, then lines with a partner again."""
+    k = 3
+    before = [(FIRST_FIRE, 0), (FIRST_FIRE + PRI, 1)]
+    after = [(FIRST_FIRE + PRI * i, (i + 2) % 4) for i in range(3)]
+    partners_before = [dict(period=p, line=l, skew=2) for p, l in before]
+    partners = [dict(period=p, line=l, skew=(2, k, 0)[i]) for i, (p, l) in enumerate(after)]
+    k_of = k_schedule([(0, k)])
+    scan = two_chip_scan()
+    banks = chip_banks(scan, spectra=t.backend.unit_spectra(),
+                       nco_step=round(5 / 32 * (1 << 16)))
+    periods = after[-1][0] + PRI + 200
+    codes = phantom_codes(scan, after, periods)
+    model = Model(*banks, codes)
+    fit_shift(model, after, partners, k_of, 0)
+    results, total = model.cascade(after, partners, k_of, 0)
+    for chip, bank in enumerate(banks):
+        bank.write(work / f"bank_{chip}.txt")
+    t.phantom.write_adc(work / "adc.txt", codes)
+    for name, items in (("partner_before.txt", partners_before), ("partner.txt", partners)):
+        stream = model.partner_stream(items, 0)
+        cas.write_stream(work / name, stream, min(sample.period for sample in stream))
+
+    s = t.Script()
+    commit_both(s, banks, 1)
+    s.reg_write(t.CASCADE, cascade_word(k))
+    s("sink 80 4")
+    s("adc adc.txt")
+    for period, line in before:
+        s.fire(period, line)
+    start = min(x.period for x in model.partner_stream(partners_before, 0))
+    s(f"cascade_play partner_before.txt {start}")
+
+    # Reset while line 1 and its partner line are half way through the cascade
+    s(f"wait_until {before[1][0] + scan.entries[1].latency + k + SAMPLES // 2}")
+    s("reset 20")
+    s.reg_read(t.CASCADE, 0)
+    s.reg_read(t.ID, t.ID_VALUE)
+    for register in (t.CAS_LATE, t.CAS_MISMATCH, t.CAS_STALE, t.CAS_OVERFLOW, t.IRQ_RAW,
+                     t.GENERATION):
+        s.reg_read(register, 0)
+
+    s.reg_write(t.IRQ_ENABLE, t.IRQ_CASCADE)
+    s("load_bank bank_1.txt")
+    s.commit(banks[1].crc(), GENERATION)
+    s.reg_write(t.CASCADE, cascade_word(k))
+    s.reg_read(t.CASCADE, cascade_word(k))
+    s("adc adc.txt")
+    for period, line in after:
+        s.fire(period, line)
+    start = min(x.period for x in model.partner_stream(partners, 0))
+    s(f"cascade_play partner.txt {start}")
+    s(f"wait_until {after[-1][0] + 1500}")
+    s.reg_read(t.CAS_LATE, total["late"])
+    s.reg_read(t.CAS_MISMATCH, total["mismatch"])
+    s.reg_read(t.CAS_STALE, total["stale"])
+    s.reg_read(t.CAS_OVERFLOW, total["overflow"])
+    s.reg_read(t.IRQ_RAW, t.IRQ_CASCADE if any(total.values()) else 0, t.IRQ_CASCADE)
+    s.write(work / "script.txt")
+
+    t.save_expect(work, num_channels=CHANNELS, lanes=LANES, adc="adc.txt",
+                  banks={str(GENERATION): "bank_1.txt"}, partner_bank="bank_0.txt",
+                  chips=1, k=[(0, k)], partners=partners, segment=1,
+                  lines=[dict(period=p, line=l, generation=GENERATION) for p, l in after],
+                  status=[r.status for r in results], counts=total)
+
+
+# CHECK
+class CascadeChecker(t.Checker):
+    def __init__(self, work):
+        super().__init__(work, first_lane=CHANNELS)
+        expect = self.expect
+        self.k_of = k_schedule(expect["k"])
+        partner_bank = t.banks.load(self.work / expect["partner_bank"], CHANNELS)
+        codes = t.phantom.read_adc(self.work / expect["adc"]).reshape(-1, LANES)
+        self.cascade_model = Model(partner_bank, self.banks[GENERATION], codes, self.origin)
+        fires = [(item["period"], item["line"]) for item in expect["lines"]]
+        phase = 1 if expect["chips"] == 2 else 0
+        results, self.counts = self.cascade_model.cascade(fires, expect["partners"], self.k_of,
+                                                          phase)
+        self.results = dict(zip(fires, results))
+        if self.counts != expect["counts"]:
+            self.error(f"the model's counts changed since prep: {self.counts}")
+        for (period, line), status in zip(fires, expect["status"]):
+            if self.results[(period, line)].status != status:
+                self.error(f"line {line} at {period}: the model's flags changed since prep")
+
+    def model(self, generation, line, period):
+        key = (generation, line, period)
+        if key not in self.cache:
+            result = self.results[(period, line)]
+            self.cache[key] = self.cascade_model.line(line, period, result)
+        return self.cache[key]
+
+    def check_output(self, chip_sums):
+        """The cascade output of the chip recorded by the cascade model: its own sums, its
+        tag, sample 0 marked first, in the periods the specification gives."""
+        try:
+            rows = cas.read_output(self.work / "cas_out.txt")
+        except ValueError as error:
+            self.error(f"cas_out.txt: unknown value on the cascade output ({error})")
+            return
+        if self.origin is None:
+            self.error("no adc origin in fires.txt")
+            return
+        by_period = {}
+        for period, *row in rows:
+            if period - self.origin in by_period:
+                self.error(f"two cascade output samples in period {period - self.origin}")
+            by_period[period - self.origin] = row
+        expected = set()
+        for (period, line) in self.results:
+            sums = chip_sums(line, period)
+            begin = self.cascade_model.start(line, period)
+            for n, row in enumerate(sums):
+                expected.add(begin + n)
+                seen = by_period.get(begin + n)
+                want = (1, n == 0, cas.tag(line, GENERATION), [int(v) for v in row])
+                if seen is None:
+                    self.error(f"line {line} at {period}: no cascade output sample {n}")
+                    break
+                if (seen[0], seen[1], seen[2], list(seen[3])) != want:
+                    self.error(f"line {line} at {period}: cascade output sample {n} "
+                               f"{seen}, expected {want}")
+                    break
+        extra = sorted(set(by_period) - expected)
+        if extra:
+            self.error(f"{len(extra)} cascade output samples outside the lines, first in "
+                       f"period {extra[0]}")
+
+
+def check(work):
+    checker = CascadeChecker(work)
+    checker.check_lines()
+    model = checker.cascade_model
+    chip = 0 if checker.expect["chips"] == 2 else 1
+    checker.check_output(lambda line, period: model.front(chip, line, period).sums)
+    figures = [f"cascade flags per line {checker.expect['status']}, "
+               f"counters {checker.expect['counts']}"]
+    if checker.expect["chips"] == 2:
+        partner = t.Checker(work, packet_file="packets_partner.txt")
+        partner.banks = {GENERATION: model.banks[0]}
+        partner.check_lines()
+        checker.errors += [f"partner chip: {text}" for text in partner.errors]
+        figures.append(f"{len(partner.packets)} packets of the partner chip checked")
+    return checker.finish(figures)
+
+
+if __name__ == "__main__":
+    raise SystemExit(t.main(prepare, check))
