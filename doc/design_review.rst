@@ -37,13 +37,15 @@ tests named here pass in ``make test``, and ``make formal`` runs the commit proo
      - high
      - A tag of line index and low generation bits with the first sample. Older tags are
        dropped, a generation mismatch counts as a late partner.
-     - none yet: the cascade partner path is not built
+     - ``top_cascade_generation``, ``top_cascade_stop``, ``top_cascade_early_stale`` (older
+       tag), ``top_cascade_reset`` (reset in mid-line with the partner running)
    * - R4
      - Waiting for a late partner changes the line latency, and at the 68-slot PRI the lag
        never recovers, so half-buffers are overwritten before they are read.
      - high
      - Fixed cascade latency K, partner sums wait in a FIFO.
-     - none yet: the cascade partner path is not built
+     - ``top_cascade_two_chip`` (partner delayed 0 to K + 1 periods), ``top_cascade_late``
+       (late, gap), at a PRI of 1,400 periods, not at the target PRI
    * - R5
      - Fires refused while frozen or in self-test each produced a packet and an interrupt,
        so a frozen block never went quiet and the self-test signature took in outside
@@ -129,7 +131,8 @@ tests named here pass in ``make test``, and ``make formal`` runs the commit proo
      - medium
      - K is unbanked, changes only with no line in flight, and the grid is anchored at
        fire + L_MAX + K.
-     - none yet: the cascade partner path is not built and K reads as zero
+     - ``top_cascade_k_change`` (K changed while idle, a write refused in flight),
+       ``top_cascade_two_chip`` (K = 32)
    * - S4
      - A swap or abort between the scan-table read and admission gave a line the entry of
        one bank and the generation of the other.

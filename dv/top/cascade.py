@@ -138,8 +138,8 @@ def k_schedule(changes):
 
 # CASES
 def case_two_chip():
-    k = 6
-    skews = [0, 3, k, k + 1, 0]
+    k = cas.K_MAX
+    skews = [0, k // 2, k, k + 1, 0]
     fires = [(FIRST_FIRE + PRI * i, i % 4) for i in range(len(skews))]
     partners = [dict(period=p, line=l, skew=s) for (p, l), s in zip(fires, skews)]
     return dict(chips=2, k=[(0, k)], fires=fires, partners=partners, sink=70)
