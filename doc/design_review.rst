@@ -45,7 +45,8 @@ tests named here pass in ``make test``, and ``make formal`` runs the commit proo
      - high
      - Fixed cascade latency K, partner sums wait in a FIFO.
      - ``top_cascade_two_chip`` (partner delayed 0 to K + 1 periods), ``top_cascade_late``
-       (late, gap), at a PRI of 1,400 periods, not at the target PRI
+       (late, gap), ``top_cascade_target_pri`` (a missed sample at the target PRI, K = 32,
+       the next line intact)
    * - R5
      - Fires refused while frozen or in self-test each produced a packet and an interrupt,
        so a frozen block never went quiet and the self-test signature took in outside
@@ -132,7 +133,7 @@ tests named here pass in ``make test``, and ``make formal`` runs the commit proo
      - K is unbanked, changes only with no line in flight, and the grid is anchored at
        fire + L_MAX + K.
      - ``top_cascade_k_change`` (K changed while idle, a write refused in flight),
-       ``top_cascade_two_chip`` (K = 32)
+       ``top_cascade_two_chip`` (K = 32), ``top_cascade_target_pri`` (68 blocks at K = 32)
    * - S4
      - A swap or abort between the scan-table read and admission gave a line the entry of
        one bank and the generation of the other.

@@ -15,7 +15,7 @@ DEPTHS = (40.0, 90.0, 130.0)  # point targets along beams 1 and 2, samples
 
 
 # CONFIGURATION
-def two_chip_scan(num_lines=4):
+def two_chip_scan(num_lines=4, samples=SAMPLES, partitions=1, discard=0):
     """Lines of a 32-element linear array, with one latency that suits both halves."""
     array = t.geometry.linear_array(LANES)
     ex, _ = array.position
@@ -24,7 +24,8 @@ def two_chip_scan(num_lines=4):
     for line, center in enumerate(centers):
         theta = math.radians((-10, 0, 12, 5)[line % 4])
         scan.entries.append(t.geometry.ScanEntry(
-            t.geometry.linear_beams(array, center, theta), SAMPLES, decimation=1))
+            t.geometry.linear_beams(array, center, theta), samples, decimation=1,
+            partitions=partitions, discard=discard))
     chips = chip_banks(scan)
     for line, entry in enumerate(scan.entries):
         low, high = t.geometry.L_MIN, t.geometry.L_MAX
@@ -57,6 +58,13 @@ def phantom_codes(scan, fires, periods):
         signal += t.phantom.echoes(scan.array, targets, transmit, periods, period)
     signal += 0.02 * np.random.default_rng(5).standard_normal(signal.shape)
     return t.phantom.adc_codes(signal)
+
+
+def chirp_taps():
+    """Linear chirp matched filter of 512 taps."""
+    n = np.arange(512)
+    chirp = np.sin(2 * np.pi * (0.08 * n + 0.15 * n * n / 1024)) * np.hanning(512)
+    return chirp[::-1] * 1.5 / np.abs(np.fft.fft(chirp, 512)).max()
 
 
 # MODEL
@@ -198,7 +206,20 @@ def case_early_stale():
     return dict(chips=1, k=[(0, k)], fires=fires, partners=partners, sink=80)
 
 
+def case_target_pri():
+    # Long: two 8,192-sample lines of 68 blocks at the target PRI, 512 taps, K = 32. The
+    # first line's partner misses one sample in mid-line, the second is intact.
+    k = cas.K_MAX
+    pri = 8704
+    fires = [(FIRST_FIRE, 0), (FIRST_FIRE + pri, 1)]
+    partners = [dict(period=fires[0][0], line=0, skew=k, gaps=[(5000, 1)]),
+                dict(period=fires[1][0], line=1, skew=k)]
+    return dict(chips=1, k=[(0, k)], fires=fires, partners=partners, sink=60, pri=pri,
+                samples=8192, partitions=4, discard=511)
+
+
 CASES = {
+    "top_cascade_target_pri": case_target_pri,
     "top_cascade_early_stale": case_early_stale,
     "top_cascade_two_chip": case_two_chip,
     "top_cascade_late": case_late,
@@ -230,10 +251,12 @@ def prepare(work):
     case = CASES[work.name]()
     fires, partners = case["fires"], case["partners"]
     k_of = k_schedule(case["k"])
-    scan = two_chip_scan()
-    banks = chip_banks(scan, spectra=t.backend.unit_spectra(),
-                       nco_step=round(5 / 32 * (1 << 16)))
-    periods = fires[-1][0] + PRI + 200
+    scan = two_chip_scan(samples=case.get("samples", SAMPLES),
+                         partitions=case.get("partitions", 1), discard=case.get("discard", 0))
+    spectra = (t.backend.unit_spectra() if case.get("partitions", 1) == 1
+               else t.backend.spectra_from_taps(chirp_taps(), case["partitions"]))
+    banks = chip_banks(scan, spectra=spectra, nco_step=round(5 / 32 * (1 << 16)))
+    periods = fires[-1][0] + case.get("pri", PRI) + 200
     codes = phantom_codes(scan, fires, periods)
     model = Model(*banks, codes)
     phase = 1 if case["chips"] == 2 else 0
