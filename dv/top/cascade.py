@@ -102,14 +102,18 @@ class Model:
                                       item.get("stop"), phase)
         return stream
 
-    def cascade(self, fires, partners, k_of, phase):
-        """Cascade results of our lines in fire order, with K per fire, and the counts."""
+    def cascade(self, fires, partners, k_of, phase, enable_of=lambda period: True):
+        """Cascade results of our lines in fire order, with K and the enable from the
+        period of the fire, and the counts."""
         stream = self.partner_stream(partners, phase)
         ours = [cas.OurLine(cas.tag(line, GENERATION), period,
                             self.banks[1].entry(line)["latency"], k_of(period),
                             self.front(1, line, period).sums)
                 for period, line in fires]
-        return cas.run(ours, stream)
+        def enable(cycle):
+            previous = [p for p, _ in fires if 2 * p <= cycle]
+            return enable_of(previous[-1] if previous else fires[0][0])
+        return cas.run(ours, stream, enable)
 
     def line(self, line, period, result):
         bank = self.banks[1]
@@ -131,6 +135,10 @@ def fit_shift(model, fires, partners, k_of, phase, headroom=0.5):
     shift = max(0, math.ceil(math.log2(peak / (headroom * 32767))))
     for bank in model.banks:
         bank.output_shift = shift
+
+
+def enable_schedule(disable_at):
+    return lambda period: disable_at is None or period < disable_at
 
 
 def k_schedule(changes):
@@ -184,13 +192,14 @@ def case_generation():
 def case_k_change():
     # Line 0 at K = 2, then K = 10 written while idle. A write of K = 3 while line 1 is
     # in flight is refused: its partner at skew 8 would be late if K had dropped to 3.
+    # Line 2 runs with the enable cleared while idle, and its partner is ignored.
     gap = 2600
-    fires = [(FIRST_FIRE, 0), (FIRST_FIRE + gap, 1), (FIRST_FIRE + gap + PRI, 2)]
+    fires = [(FIRST_FIRE, 0), (FIRST_FIRE + gap, 1), (FIRST_FIRE + 2 * gap, 2)]
     partners = [dict(period=fires[0][0], line=0, skew=2),
                 dict(period=fires[1][0], line=1, skew=8),
-                dict(period=fires[2][0], line=2, skew=10)]
+                dict(period=fires[2][0], line=2, skew=10, generation=GENERATION + 3)]
     return dict(chips=1, k=[(0, 2), (fires[1][0], 10)], fires=fires, partners=partners,
-                sink=100, refused_k=3)
+                sink=100, refused_k=3, disable_at=fires[2][0])
 
 
 def case_early_stale():
@@ -260,8 +269,9 @@ def prepare(work):
     codes = phantom_codes(scan, fires, periods)
     model = Model(*banks, codes)
     phase = 1 if case["chips"] == 2 else 0
+    enable_of = enable_schedule(case.get("disable_at"))
     fit_shift(model, fires, partners, k_of, phase)
-    results, total = model.cascade(fires, partners, k_of, phase)
+    results, total = model.cascade(fires, partners, k_of, phase, enable_of)
     for chip, bank in enumerate(banks):
         bank.write(work / f"bank_{chip}.txt")
     t.phantom.write_adc(work / "adc.txt", codes)
@@ -288,11 +298,15 @@ def prepare(work):
         if case["chips"] == 2 and index > 0:
             s(f"wait_until {period - 60}")
             s(f"cascade_skew {partners[index].get('skew', 0)}")
-        if index > 0 and k_of(period) != k_of(fires[index - 1][0]):
-            # K changes while no line is in flight
+        word = cascade_word(k_of(period), enable_of(period))
+        if index > 0 and word != cascade_word(k_of(fires[index - 1][0]),
+                                             enable_of(fires[index - 1][0])):
+            # K or the enable changes while no line is in flight
             s(f"wait_packets {index}")
-            s.reg_write(t.CASCADE, cascade_word(k_of(period)))
-            s.reg_read(t.CASCADE, cascade_word(k_of(period)))
+            s.reg_write(t.CASCADE, word)
+            s.reg_read(t.CASCADE, word)
+            s(f"apb_expect_error {t.CASCADE:05x} {cascade_word(cas.K_MAX + 1):08x}")
+            s.reg_read(t.CASCADE, word)
         if "refused_k" in case and index == 1:
             s(f"wait_until {period + 300}")
             s(f"apb_expect_error {t.CASCADE:05x} {cascade_word(case['refused_k']):08x}")
@@ -311,6 +325,7 @@ def prepare(work):
     t.save_expect(work, num_channels=CHANNELS, lanes=LANES, adc="adc.txt",
                   banks={str(GENERATION): "bank_1.txt"}, partner_bank="bank_0.txt",
                   chips=case["chips"], k=case["k"], partners=partners,
+                  disable_at=case.get("disable_at"),
                   lines=[dict(period=p, line=l, generation=GENERATION) for p, l in fires],
                   status=[r.status for r in results], counts=total)
 
@@ -394,8 +409,9 @@ class CascadeChecker(t.Checker):
         self.cascade_model = Model(partner_bank, self.banks[GENERATION], codes, self.origin)
         fires = [(item["period"], item["line"]) for item in expect["lines"]]
         phase = 1 if expect["chips"] == 2 else 0
-        results, self.counts = self.cascade_model.cascade(fires, expect["partners"], self.k_of,
-                                                          phase)
+        results, self.counts = self.cascade_model.cascade(
+            fires, expect["partners"], self.k_of, phase,
+            enable_schedule(expect.get("disable_at")))
         self.results = dict(zip(fires, results))
         if self.counts != expect["counts"]:
             self.error(f"the model's counts changed since prep: {self.counts}")

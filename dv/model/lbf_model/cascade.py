@@ -85,10 +85,10 @@ class _Record:
         return not (self.ended() or self.failed or self.cut)
 
 
-def run(ours, stream, enable=True):
+def run(ours, stream, enable=lambda cycle: True):
     """The cascade unit of the specification, cycle by cycle, for our lines in fire order
-    and the partner samples at our inputs. Returns a LineResult per line and the counter
-    increments."""
+    and the partner samples at our inputs, with the enable bit as a function of the cycle.
+    Returns a LineResult per line and the counter increments."""
     counts = dict.fromkeys(EVENTS, 0)
     records = []
     for line in ours:
@@ -96,7 +96,7 @@ def run(ours, stream, enable=True):
         result = LineResult(sums=sums.copy())
         records.append(_Record(line, result, 2 * line.fire + ADMIT_CYCLES,
                                2 * (line.fire + line.latency + line.k + 1) + 1, len(sums)))
-    if not enable or not records:
+    if not records:
         return [r.result for r in records], counts
 
     arrivals = {}
@@ -117,6 +117,17 @@ def run(ours, stream, enable=True):
         writes = []
         cuts = []
         flagged = []
+
+        # With the enable low nothing is registered, evaluated or flagged.
+        if not enable(cycle):
+            fifo.clear()
+            in_line = False
+            partner = None
+            for record in records:
+                if record.next_sample < record.count and cycle == (
+                        record.evaluate + 2 * record.next_sample):
+                    record.next_sample += 1
+            continue
 
         # REGISTRATION of the sample that arrived in the previous cycle
         sample = arrivals.get(cycle - 1)
