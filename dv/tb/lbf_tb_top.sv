@@ -657,6 +657,8 @@ module lbf_tb_top
              u_sink.packets, u_sink.beats, u_sink.stall_cycles, u_sink.cycles,
              100.0 * real'(u_sink.stall_cycles) / real'(u_sink.cycles));
     $display("fires issued: %0d, cycles: %0d", u_tx.fires, cycle);
+    // Flush the logs, because a fatal end skips the final blocks that close them.
+    $fflush;
     if (errors != 0) $fatal(1, "%0d check(s) failed", errors);
     $display("TEST PASSED");
     $finish;
