@@ -402,7 +402,10 @@ module lbf_tb_top
   always @(negedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
-    if (cycle >= max_cycles) $fatal(1, "watchdog: no end after %0d cycles", max_cycles);
+    if (cycle >= max_cycles) begin
+      $fflush;
+      $fatal(1, "watchdog: no end after %0d cycles", max_cycles);
+    end
     if (rst_n && tx_fire) begin
       note($sformatf("fire line %0d", tx_line));
       if (cycle >= release_cycle + 2) $fdisplay(fire_file, "%0d %0d", period_q - dut_base, tx_line);
