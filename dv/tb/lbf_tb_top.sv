@@ -631,6 +631,9 @@ module lbf_tb_top
         "chip": begin
           void'($sscanf(line, "%s %d", command, number));
           if (number < 0 || number >= NUM_CHIPS) $fatal(1, "no chip %0d", number);
+          // Switch at a falling edge, where the master's outputs change, so that no chip
+          // samples the tail of the previous transfer.
+          @(negedge clk);
           apb_chip = int'(number);
         end
         "end": break;
