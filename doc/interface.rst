@@ -120,7 +120,8 @@ Ports
    * - ``cas_valid_o``, ``cas_first_o``, ``cas_tag_o``, ``cas_sum_o``
      - out
      - as above
-     - our sums with our tag, one period-rate sample per period
+     - our own sums with our tag, before the cascade delay, one period-rate sample per
+       period
    * - ``irq_o``
      - out
      - 1
@@ -432,30 +433,33 @@ Access types:
      - RW
      - 0
      - cascade latency K in 5:0 (0 to ``CAS_K_MAX`` = 32 sample periods), partner
-       enable in 8. A write while a line is in flight or a fire is evaluated, or with
-       K above 32, is refused with PSLVERR and changes nothing.
+       enable in 8. A write is refused with PSLVERR and changes nothing when, in its
+       first access cycle, a line is in flight or a fire is evaluated, or when it would
+       leave K above 32.
    * - 0x048
      - ``CAS_LATE``
      - WC
      - 0
-     - lines whose partner sample was missing when ours left the delay (late partner
-       or partner stopped in mid-line)
+     - lines whose partner sample was missing when ours left the delay (late partner,
+       gap or partner stopped in mid-line), unless the line is flagged mismatch or
+       overflow
    * - 0x04C
      - ``CAS_MISMATCH``
      - WC
      - 0
-     - lines whose partner carried our line index with another generation, or another
-       line index that is not older
+     - partner lines discarded because their tag matches none of our last four lines
+       (another generation or another line index)
    * - 0x050
      - ``CAS_STALE``
      - WC
      - 0
-     - partner lines discarded for an older tag
+     - partner lines discarded for an older tag (the tag of a line that already has a
+       partner line)
    * - 0x054
      - ``CAS_OVERFLOW``
      - WC
      - 0
-     - partner samples discarded because the partner FIFO was full
+     - partner lines cut because the partner FIFO was full
    * - 0x058
      - ``SELFTEST_STATUS``
      - RO

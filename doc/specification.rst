@@ -20,9 +20,9 @@ Data path
 
 .. code-block:: text
 
-    adc lanes -> ingest -> channel buffer -> interpolate and sum -> OLS framer (in)
-                              ^ window base     ^ taps  ^ weights         |
-                          delay generator ------+   aperture          forward FFT
+    adc lanes -> ingest -> channel buffer -> interpolate and sum -> cascade -> OLS framer (in)
+                              ^ window base     ^ taps  ^ weights                   |
+                          delay generator ------+   aperture                    forward FFT
                                                                           |
                                                                   spectral filter
                                                                           |
@@ -82,10 +82,13 @@ The one schedule is fixed by the fire period F:
 * The delay generator and the aperture unit present output sample n in period
   F + L - FE_LEAD + n, with FE_LEAD = 8.
 * The channel buffer presents the window of sample n one period later.
-* The beam sum of sample n enters the framer in period F + L + n.
+* The beam sum of sample n leaves the adder trees in period F + L + n and enters the
+  framer in period F + L + K + CAS_LEAD + n, with the cascade latency K (0 to
+  CAS_K_MAX = 32) and CAS_LEAD = 2.
 * Block j (j = 0 to B - 1) of stream A enters the forward FFT in the first cycle of
-  period S_j = F + L_MAX + 128 (j + 1) + SLOT_LEAD, with SLOT_LEAD = 2, and the block of
-  stream B follows 64 periods later. The block grid therefore does not depend on L.
+  period S_j = F + L_MAX + K + CAS_LEAD + 128 (j + 1) + SLOT_LEAD, with SLOT_LEAD = 2,
+  and the block of stream B follows 64 periods later. The block grid therefore does not
+  depend on L.
 * L lies in [L_MIN, L_MAX] = [464, 719], so a line's sums reach the framer up to 255
   periods ahead of its slots.
 
@@ -113,15 +116,17 @@ The host must also keep ``START_DEPTH`` of every bank at 32 (16 samples) or more
 aperture recursion is exact only from that depth on, and the delay tracker needs at least
 12. Admission does not check it, so a smaller value gives wrong weights and no error.
 
-F_prev and the other previous values belong to the last accepted line. A fire refused for
+F_prev and the other previous values belong to the last accepted line. K is the same
+for every line in flight, so the rules compare lines without it, and the target PRI of
+8,704 periods holds 68 blocks at any K. A fire refused for
 reason 1 is only counted (``FIRE_REFUSED``). A fire refused for any other reason drops the
 line whole: it is counted (``FIRE_DROPPED``), its index is kept in ``LAST_DROP``, the
 ``LINE_DROP`` interrupt is raised and the next packet's header carries the number of lines
 dropped before it. No packet is sent for a dropped line.
 
 PRI_MIN keeps a full-bank commit within two line boundaries. After a swap, the shadow is
-busy until the previous line leaves the packer, at most about 1,300 periods later, and the
-CRC check takes under 700 periods. Two intervals of 1,280 periods cover both.
+busy until the previous line leaves the packer, at most about 1,340 periods later at
+K = 32, and the CRC check takes under 700 periods. Two intervals of 1,280 periods cover both.
 
 Descriptors
 -----------
@@ -192,18 +197,25 @@ generation and every counter return to their reset values.
 Cascade
 -------
 
-The partner's sums for a line start with ``cas_first_i`` and its tag (line index and the
-low four generation bits). Our sums are always delayed by the cascade latency K, so a late
-partner never moves a line's timing, and the partner's sums wait in a FIFO of K entries.
-K is an unbanked register that can change only while no line is in flight, because the
-back-end block grid is anchored at F + L_MAX + K and a change of K between two lines would
-shift one line's slots onto the next. A partner sample with an older tag is dropped. If
-the matching partner sample is missing when ours leaves the delay, or its generation
-differs, the line goes on with a zero partner contribution, its trailer is flagged and an
-interrupt raised.
+Two chips can sum one beam together. The partner's partial sums arrive on ``cas_*_i``
+with a tag (line index and the low four generation bits) on the first sample of each
+line, and the cascade unit adds each partner sample to our sample with the same tag and
+the same index. Our sums always pass through a delay of K + CAS_LEAD periods, whether a
+partner is there or not, and the partner's sums wait in a FIFO of 64 samples. A late
+partner therefore never moves a line's timing. ``cas_*_o`` carry our own sums with our
+tag before the delay, so the next chip can add them.
 
-The partner path is not built in this release. K reads as zero, the partner inputs are
-ignored, and ``cas_*_o`` carry our own sums with our tag.
+K and the enable bit are unbanked (register ``CASCADE``) and can change only while no
+line is in flight, because the back-end block grid is anchored at F + L_MAX + K +
+CAS_LEAD and a change of K between two lines would shift one line's slots onto the next.
+
+A partner sample that is missing when ours leaves the delay (a late partner, a gap or a
+stopped partner), a partner line with an unknown tag (another generation or another line
+index), a partner line with the tag of a line that already has one (an older tag) and a
+partner that runs so far ahead that the FIFO is full are each counted, flagged in the
+trailer where a line of ours is affected, and raise the ``CASCADE`` interrupt. The line
+then goes on with a zero partner contribution and later lines are not affected. The rules
+are exact in the cascade section.
 
 Self-test
 ---------

@@ -49,6 +49,11 @@
 #define LBF_CTRL_SELFTEST (1u << 2)
 #define LBF_CTRL_TEST_PATTERN (1u << 3)
 
+/* CASCADE */
+#define LBF_CASCADE_K_MASK 0x0000003Fu
+#define LBF_CASCADE_K_MAX 32u
+#define LBF_CASCADE_ENABLE (1u << 8)
+
 /* STATUS */
 #define LBF_STATUS_FROZEN (1u << 0)
 #define LBF_STATUS_SHADOW_BUSY (1u << 1)

@@ -182,12 +182,12 @@ PRI_MIN (1,280 periods, 2,560 cycles) keeps a full-bank commit within two line b
 even when it is requested right after a swap at fire F_k.
 
 * The shadow stays busy until line k - 1 leaves the packer. Its last block of stream B
-  enters the forward FFT at most L_MAX + 66 periods after F_k, because F_k - F_(k-1) is
-  at least 128 B_(k-1). The forward FFT, the filter, the pair reorder, the inverse FFT, the
-  output reorder, the back end and the packer add about 520 periods, so the shadow is free
-  by about F_k + 1,300.
+  enters the forward FFT at most L_MAX + K + CAS_LEAD + 66 periods after F_k, because
+  F_k - F_(k-1) is at least 128 B_(k-1). The forward FFT, the filter, the pair reorder, the
+  inverse FFT, the output reorder, the back end and the packer add about 520 periods, so
+  the shadow is free by about F_k + 1,340 at K = 32.
 * The check then takes R + 261 = 1,353 cycles, under 680 periods.
-* The commit is armed by about F_k + 1,980, before F_k + 2 PRI_MIN = F_k + 2,560, which is
+* The commit is armed by about F_k + 2,020, before F_k + 2 PRI_MIN = F_k + 2,560, which is
   the earliest second line boundary after the request. The swap takes place at that fire.
 
 The slot of a line is freed when its trailer enters the output FIFO, so a stalling sink

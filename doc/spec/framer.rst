@@ -27,8 +27,9 @@ where a half outside 0 to H - 1 is all zero. Block 0 therefore starts with a zer
 Input side
 ----------
 
-Beam sum n of a line arrives in period F + L + n, with F the fire period and L the line's
-latency. Each sample is written into one of five half buffers of 128 words of 96 bits
+Beam sum n of a line arrives in period F + L + C + n, with F the fire period, L the
+line's latency and C = K + CAS_LEAD the delay of the cascade (``grid_delay_i``). C is the
+same for every line in flight, and every time below is shifted by it. Each sample is written into one of five half buffers of 128 words of 96 bits
 (both streams). The halves of all lines take the buffers in turn, so half h + 1 goes into
 the buffer after the one of half h, and the first half of a line follows the last half of
 the previous line. Block j of a stream reads half j - 1 and half j in parallel, one
@@ -39,8 +40,8 @@ buffers 1 and 3 the second, and buffer 4 has the third. Two adjacent buffers nev
 a RAM, so each RAM sees at most one read and one write per cycle.
 
 Five buffers are enough for every legal L. Word i of half h + 4 arrives no earlier than
-period F + L_MAX + 257 + 128 h + i, and it overwrites word i of the buffer of half h - 1,
-which stream B of block h has read by period F + L_MAX + 194 + 128 h + i / 2. Across a
+period F + L_MAX + C + 257 + 128 h + i, and it overwrites word i of the buffer of half
+h - 1, which stream B of block h has read by period F + L_MAX + C + 194 + 128 h + i / 2. Across a
 line boundary the same margin holds, because admission keeps the next line's first sample
 at least G periods after the previous line's last.
 
@@ -49,7 +50,7 @@ Block schedule
 
 Block j of stream A enters the forward FFT in the first cycle of period
 
-    S_j = F + L_MAX + 128 (j + 1) + SLOT_LEAD,
+    S_j = F + L_MAX + C + 128 (j + 1) + SLOT_LEAD,
 
 and stream B of the same block 128 cycles later. Each takes 128 consecutive cycles, so the
 FFT is busy every cycle while blocks run back to back. In cycle i of a block:
@@ -119,7 +120,7 @@ line.
 With the latencies of the FFT, the spectral filter and the pair reorder (142 + 7 + 120 +
 142 = 411 cycles from the first cycle of a block into the forward FFT to its first cycle
 out of the inverse FFT), E_j is 666 cycles after the start of S_j, Q_j = S_j + 334 and
-output sample n of a line fired in period F leaves in period F + L_MAX + 465 + D + n.
+output sample n of a line fired in period F leaves in period F + L_MAX + C + 465 + D + n.
 
 Line order
 ~~~~~~~~~~

@@ -1,0 +1,248 @@
+Cascade
+=======
+
+``lbf_cascade`` sits between the beam adder trees and the framer. It adds a partner chip's
+four partial sums to ours, so two chips of ``NUM_CHANNELS`` channels each form one beam of
+twice as many channels. Our sums always pass through a delay of fixed length, and the
+partner's sums wait in a FIFO until ours leave the delay. A late or missing partner
+therefore never moves a line's timing, and a partner sample is added only to the sample
+of ours with the same tag and the same index.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Description
+   * - ``tb_i``
+     - in
+     - time base
+   * - ``desc_i[NUM_SLOTS]``
+     - in
+     - descriptors, read by the slot of our sample and of an admitted line
+   * - ``admit_valid_i``, ``admit_slot_i``
+     - in
+     - one-cycle pulse for every admitted line, with its slot
+   * - ``cas_k_i``, ``cas_enable_i``
+     - in
+     - latency K and partner enable from the ``CASCADE`` register
+   * - ``bf_valid_i``, ``bf_tag_i``, ``bf_sum_i``
+     - in
+     - our beam sums, one sample per period
+   * - ``cas_valid_i``, ``cas_first_i``, ``cas_tag_i``, ``cas_sum_i``
+     - in
+     - partner samples
+   * - ``out_valid_o``, ``out_tag_o``, ``out_sum_o``
+     - out
+     - sums to the framer, one sample per period
+   * - ``cas_valid_o``, ``cas_first_o``, ``cas_tag_o``, ``cas_sum_o``
+     - out
+     - our own sums with our tag, to a partner
+   * - ``status_valid_o``, ``status_slot_o``, ``status_o``
+     - out
+     - cascade bits of a line's status (late, mismatch, overflow), one pulse per line
+   * - ``late_event_o``, ``mismatch_event_o``, ``stale_event_o``, ``overflow_event_o``
+     - out
+     - one-cycle pulses that step ``CAS_LATE``, ``CAS_MISMATCH``, ``CAS_STALE`` and
+       ``CAS_OVERFLOW``
+
+Timing
+------
+
+Cycles are counted in our own time base, in which period P has a first cycle (the tick)
+and a second cycle. For sample n of a line fired in period F with latency L:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Cycle
+   * - our sum leaves the adder trees (``bf_valid_i``)
+     - first cycle of F + L + n
+   * - our sum leaves on ``cas_*_o``
+     - second cycle of F + L + n
+   * - last cycle in which the partner sample may arrive at ``cas_*_i``
+     - second cycle of F + L + K + n
+   * - our sum and the partner sample are added (the evaluation of sample n)
+     - second cycle of F + L + K + n + 1
+   * - the result enters the framer (``out_valid_o``)
+     - first cycle of F + L + K + n + 2
+
+Our sums therefore reach the framer CAS_LEAD + K periods after they leave the adder
+trees, with CAS_LEAD = 2. The fixed part holds the partner input register and the adder.
+A partner built like us and wired to our inputs with a delay of d periods delivers its
+sample n in the second cycle of F + L + n + d, which is on time for every d from 0 to K.
+The delay does not depend on the enable bit, and the back-end block grid of the
+specification includes it.
+
+A partner sample that arrives in cycle c is registered in cycle c + 1 and written to the
+FIFO at the end of cycle c + 1, so it is in the FIFO from cycle c + 2 on. It is on time for
+our sample n when c + 2 is at most the evaluation cycle of n.
+
+Partner lines
+-------------
+
+A partner line begins with a sample that has ``cas_first_i`` high. Its tag (line index in
+7:0, generation bits 3:0 in 11:8) is read with that sample only, and ``cas_tag_i`` is
+ignored on the others. The index of a partner sample is counted in periods, not in
+samples: it is the number of tick cycles after the cycle of the line's first sample, up to
+and including the cycle of this sample. A partner that skips a sample therefore leaves a
+gap in the indices, and its next sample is never added to the wrong sample of ours. The
+index saturates at 16,383, which matches no sample. Samples received before the first
+``cas_first_i`` after reset or enable are discarded without a count.
+
+We keep a record of each of our last four admitted lines: its tag (line index and
+generation bits 3:0 of its descriptor), its sample count N and its cascade state. A line
+is started once sample 0 has been evaluated and ended once sample N - 1 has. At most one
+line is admitted and not started at any time, because PRI_MIN exceeds L_MAX + CAS_LEAD +
+CAS_K_MAX. Lines of the built-in self-test bank take no part in the matching below.
+
+When the first sample of a partner line is registered, its tag is compared with the
+records, each in its state at the start of that cycle, and the first rule that applies
+decides:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Records with the same tag
+     - Outcome
+   * - a line that is not started and has no partner line yet
+     - The partner line is bound to that line and its samples go to the FIFO.
+   * - a line that already has a partner line
+     - Older tag. The partner line is discarded and ``CAS_STALE`` counts it.
+   * - only started lines without a partner line
+     - Late partner. The partner line is discarded without a count, because its line
+       has already failed and been counted.
+   * - none
+     - Mismatch (another generation, or a line index we do not have). The partner line
+       is discarded and ``CAS_MISMATCH`` counts it. The line that is admitted and not
+       started, if there is one and it has no partner line, is flagged mismatch.
+
+A sample of a bound partner line, the first included, is written to the FIFO when its
+line is still open (not ended, not failed and not cut) and its index is below the line's
+N. Other samples are discarded without a count.
+
+FIFO
+----
+
+The FIFO holds CAS_FIFO_DEPTH = 64 partner samples, each with its 24-bit sums, its index
+and the record of its line. A partner built like us at delay d (sample n in the second
+cycle of F + L + n + d) finds min(n, K - d) samples in the FIFO when its sample n is
+written. It fills the FIFO only for d <= K - 64, that is when it runs 64 - K periods or
+more ahead of the zero-delay timing, and then sample 64 is the first one discarded.
+
+A sample that is to be written while the FIFO holds 64 samples at the start of the cycle
+cuts its partner line. That sample and every later sample of the line are discarded,
+``CAS_OVERFLOW`` counts the line once and the line is flagged overflow. The samples
+already in the FIFO are still added. Our stream never waits for the FIFO.
+
+The FIFO sends a sample out in two ways. At an evaluation it gives up its oldest sample
+when that sample is added. In every other cycle it drops its oldest sample when that
+sample's line has ended or failed, at most one per cycle.
+
+Evaluation
+----------
+
+In the evaluation cycle of our sample n of a line with partner enabled, not of the
+self-test bank:
+
+#. If the line has failed, the partner contribution is zero.
+#. Otherwise, if the oldest sample in the FIFO belongs to this line and has index n, it is
+   added and leaves the FIFO.
+#. Otherwise the partner sample is missing. The line fails and takes a zero partner
+   contribution from sample n to its end. If the line is flagged neither mismatch nor
+   overflow, it is flagged late and ``CAS_LATE`` counts it. Samples of its partner line
+   that are still in the FIFO or arrive later are discarded.
+
+For each beam b the sum to the framer is
+
+    out[b] = clamp(ours[b] + partner[b], -2^23, 2^23 - 1),
+
+with both terms signed 24-bit and a zero partner term when there is no partner
+contribution. With the enable bit low, or for a self-test line, out[b] = ours[b] and no
+flag is set. The tag of the output is our tag, unchanged.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 16 30
+
+   * - Case
+     - Counter
+     - Trailer bit
+     - Effect on our line
+   * - partner sample missing at evaluation (late partner, gap, stopped partner)
+     - ``CAS_LATE``, per line
+     - 2
+     - zero partner contribution from that sample on
+   * - partner line with an unknown tag
+     - ``CAS_MISMATCH``, per partner line
+     - 4, on the waiting line
+     - its partner sample is missing later, counted by this row only
+   * - partner line with the tag of a line that has a partner line
+     - ``CAS_STALE``, per partner line
+     - none
+     - none
+   * - sample that finds the FIFO full
+     - ``CAS_OVERFLOW``, per partner line
+     - 5
+     - samples already in the FIFO are added, zero from the first missing one
+
+Every count also raises interrupt bit 9 (``CASCADE``). The counters saturate and clear on
+a write like the other counters. The three trailer bits of a line are sent to its
+descriptor status one cycle after the evaluation of its last sample. A line that is
+flagged mismatch or overflow and later misses a sample sets no late bit and no
+``CAS_LATE`` count. A line whose partner line is cut in the same cycle as it misses a
+sample sets both bits 2 and 5. Later lines are not affected by any of these cases.
+
+Register
+--------
+
+``CASCADE`` holds K in bits 5:0 and the enable in bit 8. A write is refused with PSLVERR
+and changes nothing when, in its first access cycle, a descriptor slot is valid or a fire
+is evaluated, or when the K it would leave is above CAS_K_MAX = 32. A line admitted from a
+fire in either access cycle of an accepted write runs with the new value. A write honours
+``pstrb_i`` per byte.
+
+With the enable low the partner inputs are not registered, the FIFO is emptied and nothing
+is counted or flagged. The delay is still K + CAS_LEAD periods, so the enable never moves
+a line.
+
+``cas_*_o``
+-----------
+
+``cas_valid_o`` is high in the second cycle of F + L + n for every sample of ours, with
+``cas_first_o`` high for sample 0. ``cas_tag_o`` carries the line index and generation
+bits 3:0 of the line and ``cas_sum_o`` our own four sums, before the delay and without the
+partner's. Both hold their value until the next sample. A line of the self-test bank is not
+sent, so ``cas_valid_o`` stays low for it. The outputs do not depend on the enable bit.
+
+Reset
+-----
+
+Reset empties the delay and the FIFO, clears the records, the partner line in progress
+and the input register, and sets ``cas_valid_o`` low. While the block is in reset and in
+the two cycles after (the reset synchronizer), no partner sample is registered. After
+reset the enable is low, so the partner inputs stay ignored until the host sets it.
+
+Implementation notes
+--------------------
+
+* The delay line is a ring of CAS_K_MAX + 2 = 34 words of 113 bits (sums and tag) behind
+  ``lbf_sram_2p``. Its 3,842 bits are below the wrapper's macro threshold, so it is built
+  from flops, and a write and a read never meet on one word. The valid bits run in a
+  33-stage shift register with reset, tapped at K.
+* The FIFO is 64 words of 112 bits in flops, because a sample written at the end of one
+  cycle is compared in the next, which a RAM with a registered read cannot do. The records
+  are flops.
+* The FIFO carries assertions for overflow and underflow, for an add only on a match of
+  tag and index, and for the fixed latency of K + CAS_LEAD periods from ``bf_valid_i`` to
+  ``out_valid_o``.
