@@ -35,15 +35,22 @@ tests named here pass in ``make test``, and ``make formal`` runs the commit proo
      - Cascade lines paired by arrival order only: one missing partner line shifts the
        pairing for good, and chips that commit on different fires mix generations.
      - high
-     - A tag of line index and low generation bits with the first sample. Older tags are
-       dropped, a generation mismatch counts as a late partner.
-     - none yet: the cascade partner path is not built
+     - A tag of line index and low generation bits with the first sample, and a sample
+       index counted in periods from it. Older tags are dropped, a generation mismatch
+       leaves the line with a zero partner contribution like a late partner and is
+       counted and flagged on its own.
+     - ``cascade_unit``, ``cascade_unit_reseed`` (missing partner line, gap, stopped
+       partner, generation and line-index mismatch, older tag, reset in mid-line,
+       checked cycle by cycle against a model of the cascade section). No top-level test
+       yet.
    * - R4
      - Waiting for a late partner changes the line latency, and at the 68-slot PRI the lag
        never recovers, so half-buffers are overwritten before they are read.
      - high
      - Fixed cascade latency K, partner sums wait in a FIFO.
-     - none yet: the cascade partner path is not built
+     - ``cascade_unit`` (partner delays 0 to K + 1 at K = 0, 4, 8 and 32, a full FIFO,
+       lines after each case intact, the fixed-latency assertion on every sample). No
+       top-level test at the target PRI yet.
    * - R5
      - Fires refused while frozen or in self-test each produced a packet and an interrupt,
        so a frozen block never went quiet and the self-test signature took in outside
@@ -128,8 +135,10 @@ tests named here pass in ``make test``, and ``make formal`` runs the commit proo
        overlap.
      - medium
      - K is unbanked, changes only with no line in flight, and the grid is anchored at
-       fire + L_MAX + K.
-     - none yet: the cascade partner path is not built and K reads as zero
+       fire + L_MAX + K + CAS_LEAD.
+     - ``control_apb`` and ``control_admission`` (K above 32 and a write with a line in
+       flight refused), ``cascade_unit`` (K changed between lines), the top-level tests
+       at K = 0. No top-level test at K above 0 yet.
    * - S4
      - A swap or abort between the scan-table read and admission gave a line the entry of
        one bank and the generation of the other.

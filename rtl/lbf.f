@@ -10,6 +10,8 @@ rtl/lbf_delaygen.sv
 rtl/lbf_apod_pkg.sv
 rtl/lbf_apod.sv
 rtl/lbf_bfsum.sv
+rtl/lbf_cascade_fifo.sv
+rtl/lbf_cascade.sv
 rtl/lbf_ols_framer.sv
 rtl/lbf_fft.sv
 rtl/lbf_pair_reorder.sv

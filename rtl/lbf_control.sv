@@ -50,6 +50,15 @@ module lbf_control
     input logic fe_status_valid_i,
     input logic [SLOT_W-1:0] fe_status_slot_i,
     input lbf_line_status_t fe_status_i,
+    output logic [CAS_K_W-1:0] cas_k_o,
+    output logic cas_enable_o,
+    input logic cas_status_valid_i,
+    input logic [SLOT_W-1:0] cas_status_slot_i,
+    input lbf_cas_status_t cas_status_i,
+    input logic cas_late_i,
+    input logic cas_mismatch_i,
+    input logic cas_stale_i,
+    input logic cas_overflow_i,
     output logic irq_o
 );
 
@@ -101,6 +110,10 @@ module lbf_control
   lbf_bank_regs_t bank_regs[NUM_BANKS];
   logic [NUM_CHANNELS-1:0] live_dead_mask;
 
+  // A cascade write is refused while a line is in flight or a fire is evaluated.
+  logic line_busy;
+  assign line_busy = !slots_empty || eval_busy;
+
   // REGISTERS
   lbf_regs #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -130,6 +143,9 @@ module lbf_control
       .crc_expected_o     (crc_expected),
       .lane_offset_o      (lane_offset_o),
       .live_dead_mask_o   (live_dead_mask),
+      .cas_k_o            (cas_k_o),
+      .cas_enable_o       (cas_enable_o),
+      .line_busy_i        (line_busy),
       .frozen_i           (frozen),
       .freezing_i         (freezing),
       .shadow_busy_i      (shadow_busy),
@@ -152,6 +168,10 @@ module lbf_control
       .strobe_error_i     (strobe_error_i),
       .ramp_fail_i        (ramp_fail_i),
       .ramp_errors_i      (ramp_errors_i),
+      .cas_late_i         (cas_late_i),
+      .cas_mismatch_i     (cas_mismatch_i),
+      .cas_stale_i        (cas_stale_i),
+      .cas_overflow_i     (cas_overflow_i),
       .irq_o              (irq_o)
   );
 
@@ -237,6 +257,9 @@ module lbf_control
       .fe_status_valid_i(fe_status_valid_i),
       .fe_status_slot_i (fe_status_slot_i),
       .fe_status_i      (fe_status_i),
+      .cas_status_valid_i(cas_status_valid_i),
+      .cas_status_slot_i(cas_status_slot_i),
+      .cas_status_i     (cas_status_i),
       .fire_refused_o   (fire_refused),
       .last_drop_o      (last_drop),
       .frozen_o         (frozen),

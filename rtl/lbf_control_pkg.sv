@@ -22,6 +22,10 @@ package lbf_control_pkg;
   localparam logic [REG_WORD_W-1:0] REG_MASKED_TAPS = 14'h00F;
   localparam logic [REG_WORD_W-1:0] REG_TRACKING_FAULTS = 14'h010;
   localparam logic [REG_WORD_W-1:0] REG_CASCADE = 14'h011;
+  localparam logic [REG_WORD_W-1:0] REG_CAS_LATE = 14'h012;
+  localparam logic [REG_WORD_W-1:0] REG_CAS_MISMATCH = 14'h013;
+  localparam logic [REG_WORD_W-1:0] REG_CAS_STALE = 14'h014;
+  localparam logic [REG_WORD_W-1:0] REG_CAS_OVERFLOW = 14'h015;
   localparam logic [REG_WORD_W-1:0] REG_DEAD_MASK = 14'h020;  // first of NUM_CHANNELS / 32
   localparam logic [REG_WORD_W-1:0] REG_LANE_OFFSET = 14'h040;  // first of NUM_CHANNELS
   localparam logic [REG_WORD_W-1:0] REG_RAMP_FAIL = 14'h0C0;  // first of NUM_CHANNELS / 32
@@ -33,6 +37,8 @@ package lbf_control_pkg;
   localparam int unsigned CTRL_FREEZE = 0;
   localparam int unsigned CTRL_COMMIT = 1;
   localparam int unsigned CTRL_TEST_PATTERN = 3;
+
+  localparam int unsigned CASCADE_ENABLE = 8;
 
   localparam int unsigned STATUS_STROBE_ERR = 6;
 
@@ -49,6 +55,7 @@ package lbf_control_pkg;
 
   // INTERRUPTS
   typedef struct packed {
+    logic cascade;
     logic tracking_fault;
     logic ramp_fail;
     logic strobe_err;

@@ -44,6 +44,9 @@ module lbf_lineseq
     input logic fe_status_valid_i,
     input logic [SLOT_W-1:0] fe_status_slot_i,
     input lbf_line_status_t fe_status_i,
+    input logic cas_status_valid_i,
+    input logic [SLOT_W-1:0] cas_status_slot_i,
+    input lbf_cas_status_t cas_status_i,
 
     // events and state
     output logic fire_refused_o,
@@ -295,11 +298,24 @@ module lbf_lineseq
         status_q[s] <= '0;
       end else if (take) begin
         status_q[s] <= '0;
-      end else if (fe_status_valid_i && fe_status_slot_i == SLOT_W'(s)) begin
-        status_q[s] <= fe_status_i;
+      end else begin
+        if (fe_status_valid_i && fe_status_slot_i == SLOT_W'(s)) begin
+          status_q[s].masked_taps <= fe_status_i.masked_taps;
+          status_q[s].trk_fault <= fe_status_i.trk_fault;
+        end
+        if (cas_status_valid_i && cas_status_slot_i == SLOT_W'(s)) begin
+          status_q[s].cascade_late <= cas_status_i.late;
+          status_q[s].cascade_mismatch <= cas_status_i.mismatch;
+          status_q[s].cascade_overflow <= cas_status_i.overflow;
+        end
       end
     end
   end
+
+  // The cascade bits of a line come from the cascade unit, not from the front end.
+  logic unused_fe_cascade;
+  assign unused_fe_cascade = ^{fe_status_i.cascade_late, fe_status_i.cascade_mismatch,
+                               fe_status_i.cascade_overflow};
 
   always_comb begin
     bank_in_use_o = '0;
@@ -353,6 +369,8 @@ module lbf_lineseq
   // ASSERTIONS
   `LBF_ASSERT(done_names_valid_slot, line_done_valid_i |-> slot_valid_q[line_done_slot_i])
   `LBF_ASSERT(status_names_valid_slot, fe_status_valid_i |-> slot_valid_q[fe_status_slot_i])
+  `LBF_ASSERT(cas_status_names_valid_slot,
+              cas_status_valid_i |-> slot_valid_q[cas_status_slot_i])
   `LBF_ASSERT(admit_shows_slot, admit_valid_o |-> slot_valid_q[admit_slot_o])
   `LBF_ASSERT(scan_from_latched_bank, scan_req_o |-> scan_bank_o == bank_q)
   `LBF_ASSERT(no_admit_when_frozen, admit |-> freeze_q != FREEZE_DONE)

@@ -7,6 +7,7 @@ module lbf_ols_input
     input lbf_timebase_t tb_i,
     input logic [NUM_SLOTS-1:0] slot_valid_i,
     input lbf_desc_t desc_i[NUM_SLOTS],
+    input logic [CAS_K_W-1:0] grid_delay_i,
     input logic bf_valid_i,
     input lbf_tag_t bf_tag_i,
     input logic [NUM_BEAMS-1:0][SUM_W-1:0] bf_sum_i,
@@ -81,7 +82,7 @@ module lbf_ols_input
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       logic [PERIOD_W-1:0] delta;
-      delta = tb_i.period - desc_i[s].fire_period - START_OFFSET;
+      delta = tb_i.period - desc_i[s].fire_period - START_OFFSET - PERIOD_W'(grid_delay_i);
       slot_block[s] = delta[ADDR_W+BLOCK_INDEX_W-1:ADDR_W];
       slot_match[s] = slot_valid_i[s] && tb_i.tick && (delta[ADDR_W-1:0] == '0) &&
           (delta[PERIOD_W-1:ADDR_W] < (PERIOD_W - ADDR_W)'(desc_i[s].num_blocks));

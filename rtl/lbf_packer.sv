@@ -140,7 +140,9 @@ module lbf_packer
   assign trailer = {
     32'd0,
     status.masked_taps,
-    12'd0,
+    10'd0,
+    status.cascade_overflow,
+    status.cascade_mismatch,
     sat_q,
     status.cascade_late,
     status.trk_fault,

@@ -71,6 +71,10 @@ package lbf_pkg;
   localparam int unsigned CAS_TAG_W = 12;  // line index in 7:0, generation 3:0 in 11:8
   localparam int unsigned CAS_K_MAX = 32;  // cascade latency, sample periods
   localparam int unsigned CAS_K_W = 6;
+  localparam int unsigned CAS_LEAD = 2;  // partner input register and adder, periods
+  localparam int unsigned CAS_FIFO_DEPTH = 64;
+  localparam int unsigned CAS_RECORDS = 4;  // our last admitted lines known to the matching
+  localparam int unsigned CAS_INDEX_W = 14;  // partner sample index, saturating
 
   // OUTPUT
   localparam int unsigned AXIS_W = 64;
@@ -152,10 +156,18 @@ package lbf_pkg;
   } lbf_desc_t;
 
   typedef struct packed {
+    logic cascade_overflow;
+    logic cascade_mismatch;
     logic [15:0] masked_taps;  // saturating
     logic trk_fault;
     logic cascade_late;
   } lbf_line_status_t;
+
+  typedef struct packed {
+    logic overflow;
+    logic mismatch;
+    logic late;
+  } lbf_cas_status_t;
 
   // PERIOD-RATE STREAMS
   typedef struct packed {

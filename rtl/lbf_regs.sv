@@ -38,6 +38,9 @@ module lbf_regs
     output logic [31:0] crc_expected_o,
     output logic signed [SAMPLE_W-1:0] lane_offset_o[NUM_CHANNELS],
     output logic [NUM_CHANNELS-1:0] live_dead_mask_o,
+    output logic [CAS_K_W-1:0] cas_k_o,
+    output logic cas_enable_o,
+    input logic line_busy_i,
 
     // status
     input logic frozen_i,
@@ -64,6 +67,10 @@ module lbf_regs
     input logic strobe_error_i,
     input logic [NUM_CHANNELS-1:0] ramp_fail_i,
     input logic [15:0] ramp_errors_i[NUM_CHANNELS],
+    input logic cas_late_i,
+    input logic cas_mismatch_i,
+    input logic cas_stale_i,
+    input logic cas_overflow_i,
 
     output logic irq_o
 );
@@ -116,6 +123,12 @@ module lbf_regs
   logic [NUM_CHANNELS-1:0] dead_mask_q;
   logic signed [SAMPLE_W-1:0] lane_offset_q[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] ramp_fail_q;
+  logic [CAS_K_W-1:0] cas_k_q;
+  logic cas_enable_q;
+  logic [31:0] cas_late_q;
+  logic [31:0] cas_mismatch_q;
+  logic [31:0] cas_stale_q;
+  logic [31:0] cas_overflow_q;
 
   // ADDRESS DECODE
   logic [REG_WORD_W-1:0] mask_rel;
@@ -147,6 +160,10 @@ module lbf_regs
   assign errors_index = errors_rel[LANE_INDEX_W-1:0];
   assign dead_mask_padded = (MASK_WORDS * 32)'(dead_mask_q);
   assign ramp_fail_padded = (MASK_WORDS * 32)'(ramp_fail_i);
+
+  logic [CAS_K_W-1:0] cas_k_written;
+
+  assign cas_k_written = pstrb_i[0] ? pwdata_i[CAS_K_W-1:0] : cas_k_q;
 
   logic reg_mapped;
   logic reg_writable;
@@ -203,7 +220,14 @@ module lbf_regs
       REG_LINES_DROPPED: reg_rdata = lines_dropped_q;
       REG_MASKED_TAPS: reg_rdata = masked_taps_q;
       REG_TRACKING_FAULTS: reg_rdata = tracking_faults_q;
-      REG_CASCADE: reg_rdata = '0;
+      REG_CASCADE: begin
+        reg_rdata = 32'({cas_enable_q, 2'b00, cas_k_q});
+        reg_writable = !line_busy_i && cas_k_written <= CAS_K_W'(CAS_K_MAX);
+      end
+      REG_CAS_LATE: reg_rdata = cas_late_q;
+      REG_CAS_MISMATCH: reg_rdata = cas_mismatch_q;
+      REG_CAS_STALE: reg_rdata = cas_stale_q;
+      REG_CAS_OVERFLOW: reg_rdata = cas_overflow_q;
       default: begin
         if (is_mask) begin
           reg_rdata = dead_mask_padded[32*mask_index+:32];
@@ -283,6 +307,8 @@ module lbf_regs
       irq_enable_q <= '0;
       dead_mask_q <= '0;
       lane_offset_q <= '{default: '0};
+      cas_k_q <= '0;
+      cas_enable_q <= 1'b0;
     end else begin
       commit_req_q <= reg_write && word == REG_CTRL && pstrb_i[0] && pwdata_i[CTRL_COMMIT];
       if (reg_write) begin
@@ -307,6 +333,10 @@ module lbf_regs
           lane_offset_q[lane_index] <=
               SAMPLE_W'(merge(32'(lane_offset_q[lane_index]), pwdata_i, byte_mask));
         end
+        if (word == REG_CASCADE) begin
+          if (pstrb_i[0]) cas_k_q <= pwdata_i[CAS_K_W-1:0];
+          if (pstrb_i[1]) cas_enable_q <= pwdata_i[CASCADE_ENABLE];
+        end
       end
     end
   end
@@ -317,6 +347,8 @@ module lbf_regs
   assign crc_expected_o = crc_expected_q;
   assign lane_offset_o = lane_offset_q;
   assign live_dead_mask_o = dead_mask_q;
+  assign cas_k_o = cas_k_q;
+  assign cas_enable_o = cas_enable_q;
 
   // COUNTERS
   logic clear_refused;
@@ -335,9 +367,22 @@ module lbf_regs
   assign masked_increment = line_status_valid_i ? 32'(line_status_i.masked_taps) : '0;
   assign fault_event = line_status_valid_i && line_status_i.trk_fault;
 
-  // The cascade flag is reported in the trailer only.
-  logic unused_cascade_late;
-  assign unused_cascade_late = line_status_i.cascade_late;
+  // The front end never sets the cascade bits, which come with the cascade events below.
+  logic unused_cascade_bits;
+  assign unused_cascade_bits = ^{line_status_i.cascade_late, line_status_i.cascade_mismatch,
+                                 line_status_i.cascade_overflow};
+
+  logic clear_cas_late;
+  logic clear_cas_mismatch;
+  logic clear_cas_stale;
+  logic clear_cas_overflow;
+  logic cascade_event;
+
+  assign clear_cas_late = reg_write && word == REG_CAS_LATE && any_strobe;
+  assign clear_cas_mismatch = reg_write && word == REG_CAS_MISMATCH && any_strobe;
+  assign clear_cas_stale = reg_write && word == REG_CAS_STALE && any_strobe;
+  assign clear_cas_overflow = reg_write && word == REG_CAS_OVERFLOW && any_strobe;
+  assign cascade_event = cas_late_i || cas_mismatch_i || cas_stale_i || cas_overflow_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -346,12 +391,20 @@ module lbf_regs
       lines_dropped_q <= '0;
       masked_taps_q <= '0;
       tracking_faults_q <= '0;
+      cas_late_q <= '0;
+      cas_mismatch_q <= '0;
+      cas_stale_q <= '0;
+      cas_overflow_q <= '0;
     end else begin
       fire_refused_q <= count(fire_refused_q, clear_refused, 32'(fire_refused_i));
       fire_dropped_q <= count(fire_dropped_q, clear_dropped, 32'(fire_dropped_i));
       lines_dropped_q <= count(lines_dropped_q, clear_lines, 32'(overrun_drop_i));
       masked_taps_q <= count(masked_taps_q, clear_masked, masked_increment);
       tracking_faults_q <= count(tracking_faults_q, clear_faults, 32'(fault_event));
+      cas_late_q <= count(cas_late_q, clear_cas_late, 32'(cas_late_i));
+      cas_mismatch_q <= count(cas_mismatch_q, clear_cas_mismatch, 32'(cas_mismatch_i));
+      cas_stale_q <= count(cas_stale_q, clear_cas_stale, 32'(cas_stale_i));
+      cas_overflow_q <= count(cas_overflow_q, clear_cas_overflow, 32'(cas_overflow_i));
     end
   end
 
@@ -361,6 +414,7 @@ module lbf_regs
   logic strobe_err_clear;
 
   assign irq_set = '{
+          cascade: cascade_event,
           tracking_fault: fault_event,
           ramp_fail: |(ramp_fail_i & ~ramp_fail_q),
           strobe_err: strobe_error_i,

@@ -113,6 +113,21 @@ module lbf_top
   logic [SLOT_W-1:0] fe_status_slot;
   lbf_line_status_t fe_status;
 
+  // CASCADE STREAMS
+  logic [CAS_K_W-1:0] cas_k;
+  logic cas_enable;
+  logic [CAS_K_W-1:0] grid_delay;
+  logic cs_valid;
+  lbf_tag_t cs_tag;
+  logic [NUM_BEAMS-1:0][SUM_W-1:0] cs_sum;
+  logic cas_status_valid;
+  logic [SLOT_W-1:0] cas_status_slot;
+  lbf_cas_status_t cas_status;
+  logic cas_late;
+  logic cas_mismatch;
+  logic cas_stale;
+  logic cas_overflow;
+
   // BACK END STREAMS
   logic fft_in_valid;
   lbf_blk_tag_t fft_in_tag;
@@ -194,6 +209,15 @@ module lbf_top
       .fe_status_valid_i(fe_status_valid),
       .fe_status_slot_i (fe_status_slot),
       .fe_status_i      (fe_status),
+      .cas_k_o          (cas_k),
+      .cas_enable_o     (cas_enable),
+      .cas_status_valid_i(cas_status_valid),
+      .cas_status_slot_i(cas_status_slot),
+      .cas_status_i     (cas_status),
+      .cas_late_i       (cas_late),
+      .cas_mismatch_i   (cas_mismatch),
+      .cas_stale_i      (cas_stale),
+      .cas_overflow_i   (cas_overflow),
       .irq_o            (irq_o)
   );
 
@@ -308,26 +332,40 @@ module lbf_top
       .fe_status_o      (fe_status)
   );
 
-  // CASCADE OUTPUT
-  // The partner path is not built yet: our own sums leave with our tag and the partner input
-  // is ignored.
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      cas_valid_o <= 1'b0;
-      cas_first_o <= 1'b0;
-      cas_tag_o   <= '0;
-      cas_sum_o   <= '0;
-    end else begin
-      cas_valid_o <= bf_valid;
-      cas_first_o <= bf_valid && bf_tag.first;
-      if (bf_valid) begin
-        cas_tag_o <= {
-          desc[bf_tag.slot].generation[CAS_TAG_W-LINE_INDEX_W-1:0], desc[bf_tag.slot].line_index
-        };
-        cas_sum_o <= bf_sum;
-      end
-    end
-  end
+  // CASCADE
+  lbf_cascade u_cascade (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .tb_i            (tb),
+      .desc_i          (desc),
+      .admit_valid_i   (admit_valid),
+      .admit_slot_i    (admit_slot),
+      .cas_k_i         (cas_k),
+      .cas_enable_i    (cas_enable),
+      .bf_valid_i      (bf_valid),
+      .bf_tag_i        (bf_tag),
+      .bf_sum_i        (bf_sum),
+      .cas_valid_i     (cas_valid_i),
+      .cas_first_i     (cas_first_i),
+      .cas_tag_i       (cas_tag_i),
+      .cas_sum_i       (cas_sum_i),
+      .out_valid_o     (cs_valid),
+      .out_tag_o       (cs_tag),
+      .out_sum_o       (cs_sum),
+      .cas_valid_o     (cas_valid_o),
+      .cas_first_o     (cas_first_o),
+      .cas_tag_o       (cas_tag_o),
+      .cas_sum_o       (cas_sum_o),
+      .status_valid_o  (cas_status_valid),
+      .status_slot_o   (cas_status_slot),
+      .status_o        (cas_status),
+      .late_event_o    (cas_late),
+      .mismatch_event_o(cas_mismatch),
+      .stale_event_o   (cas_stale),
+      .overflow_event_o(cas_overflow)
+  );
+
+  assign grid_delay = cas_k + CAS_K_W'(CAS_LEAD);
 
   // PULSE COMPRESSION
   lbf_ols_framer u_framer (
@@ -336,9 +374,10 @@ module lbf_top
       .tb_i        (tb),
       .slot_valid_i(slot_valid),
       .desc_i      (desc),
-      .bf_valid_i  (bf_valid),
-      .bf_tag_i    (bf_tag),
-      .bf_sum_i    (bf_sum),
+      .grid_delay_i(grid_delay),
+      .bf_valid_i  (cs_valid),
+      .bf_tag_i    (cs_tag),
+      .bf_sum_i    (cs_sum),
       .fft_valid_o (fft_in_valid),
       .fft_tag_o   (fft_in_tag),
       .fft_data_o  (fft_in_data),

@@ -198,7 +198,9 @@ For each line the unit keeps a masked count and a fault flag:
 Both start from zero at the sample with ``first`` set. In the tick cycle in which
 ``bf_valid_o`` carries the sample with ``last`` set, ``fe_status_valid_o`` is high,
 ``fe_status_slot_o`` is the line's slot and ``fe_status_o`` is {masked count, fault
-flag, ``cascade_late`` = 0}. The count includes that last sample.
+flag, cascade bits = 0}. The count includes that last sample. The cascade bits are
+written later by the cascade unit, and the line sequencer takes only the count and the
+fault flag from this port.
 
 Structure
 ---------

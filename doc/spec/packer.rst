@@ -55,7 +55,7 @@ The field layout is the one of the packet format in :doc:`../interface`. The hea
 come from ``desc_i[slot]``: M = N >> decimation code, the decimation code, 3 for the beam
 count, F, N, D and P = ``partitions_m1`` + 1. The dropped count is described below.
 
-The trailer takes ``trk_fault``, ``cascade_late`` and ``masked_taps`` from
+The trailer takes ``trk_fault``, the three cascade bits and ``masked_taps`` from
 ``status_i[slot]`` in its write cycle. Its saturation bit is the OR of ``iq_sat_i`` over
 every sample of the line that arrived before the trailer is written. The dropped bit is
 set only in a trailer written after an overrun.

@@ -45,6 +45,7 @@ module tb_backend_chain
       .tb_i        (tb_i),
       .slot_valid_i(slot_valid_i),
       .desc_i      (desc_i),
+      .grid_delay_i('0),
       .bf_valid_i  (bf_valid_i),
       .bf_tag_i    (bf_tag_i),
       .bf_sum_i    (bf_sum_i),

@@ -22,7 +22,8 @@ module lbf_control_tb;
   localparam logic [17:0] A_LINES_DROPPED = 18'h038;
   localparam logic [17:0] A_MASKED_TAPS = 18'h03C;
   localparam logic [17:0] A_TRACKING_FAULTS = 18'h040;
-  localparam logic [17:0] A_CASCADE_LATENCY = 18'h044;
+  localparam logic [17:0] A_CASCADE = 18'h044;
+  localparam logic [17:0] A_CAS_LATE = 18'h048;
   localparam logic [17:0] A_DEAD_MASK = 18'h080;
   localparam logic [17:0] A_LANE_OFFSET = 18'h100;
   localparam logic [17:0] A_RAMP_FAIL = 18'h300;
@@ -126,6 +127,8 @@ module lbf_control_tb;
   logic fe_status_valid;
   logic [SLOT_W-1:0] fe_status_slot;
   lbf_line_status_t fe_status;
+  logic [CAS_K_W-1:0] cas_k;
+  logic cas_enable;
   logic irq;
 
   lbf_control #(
@@ -174,6 +177,15 @@ module lbf_control_tb;
       .fe_status_valid_i(fe_status_valid),
       .fe_status_slot_i (fe_status_slot),
       .fe_status_i      (fe_status),
+      .cas_k_o          (cas_k),
+      .cas_enable_o     (cas_enable),
+      .cas_status_valid_i(1'b0),
+      .cas_status_slot_i('0),
+      .cas_status_i     ('0),
+      .cas_late_i       (1'b0),
+      .cas_mismatch_i   (1'b0),
+      .cas_stale_i      (1'b0),
+      .cas_overflow_i   (1'b0),
       .irq_o            (irq)
   );
 

@@ -32,6 +32,7 @@ module tb_framer;
       .tb_i        (tb),
       .slot_valid_i(slot_valid),
       .desc_i      (desc),
+      .grid_delay_i('0),
       .bf_valid_i  (bf_valid),
       .bf_tag_i    (bf_tag),
       .bf_sum_i    (bf_sum),

@@ -106,6 +106,7 @@ module tb_packer;
     lbf_desc_t d;
     lbf_line_status_t s;
     d = '0;
+    s = '0;
     d.line_index = 8'(line_number);
     d.generation = 16'($urandom_range(65535));
     d.bank = BANK_0;

@@ -108,6 +108,15 @@ module lbf_control_formal
       .fe_status_valid_i(fe_status_valid),
       .fe_status_slot_i (fe_status_slot),
       .fe_status_i      (fe_status),
+      .cas_k_o          (),
+      .cas_enable_o     (),
+      .cas_status_valid_i(1'b0),
+      .cas_status_slot_i('0),
+      .cas_status_i     ('0),
+      .cas_late_i       (1'b0),
+      .cas_mismatch_i   (1'b0),
+      .cas_stale_i      (1'b0),
+      .cas_overflow_i   (1'b0),
       .irq_o            (irq)
   );
 

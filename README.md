@@ -37,6 +37,9 @@ The block runs on one 64 MHz clock, with a 32 MSa/s sample rate, and targets IHP
 - Four line descriptors, admission rules, dropped-line accounting and freeze.
 - Two configuration banks with a 128-bit-per-cycle CRC-32 check and commit at a line
   boundary, generation in every packet header.
+- Cascade ports for a second chip: our sums delayed by a fixed K of 0 to 32 periods
+  plus two, a partner FIFO of 64 samples, matching by line tag and sample index, and
+  counted and flagged late, mismatched, older-tag and FIFO-overflow partner lines.
 - APB4 registers, interrupts and a C register header (`sw/lbf_regs.h`).
 
 `NUM_CHANNELS` sets the size: 128 for the product, 16 for the layout build.
@@ -95,9 +98,15 @@ Other results:
 
 ## Known issues
 
-- The cascade partner path is not built. The partner inputs are ignored, the cascade
-  latency K reads as zero and `cas_*_o` carry our own sums. There is no late-partner
-  handling.
+- The cascade partner path is verified by its unit test only (`cascade_unit`, checked
+  cycle by cycle against a model of the cascade section). No top-level test runs a
+  partner chip or a line at K above 0 yet.
+- `cas_*_o` carry our own sums, not our sums plus the partner's, so only two chips can
+  be chained.
+- The cascade adds two periods to every line, partner or not, because the partner input
+  is registered before the adder.
+- A partner tag is known as older only while it belongs to one of our last four admitted
+  lines. An older partner line than that counts as a mismatch.
 - The self-test is not built. `post_en_i` is ignored and the request bit is reserved.
 - The apodization lookup is one 64-to-1 mux per channel-beam pair (about 301k generic
   cells at 128 channels, counted with Yosys `synth -noabc`), not the cheaper exact
