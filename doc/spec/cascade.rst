@@ -165,7 +165,9 @@ For each beam b the sum to the framer is
     out[b] = clamp(ours[b] + partner[b], -2^23, 2^23 - 1),
 
 with both terms signed 24-bit and a zero partner term when there is no partner
-contribution. With the enable bit low, or for a self-test line, out[b] = ours[b] and no
+contribution. Each chip rounds its own channel sum to 24 bits first (see the beam sum
+section), so two chips give the sum of two rounded partial sums, not the rounding of one
+sum over all channels. With the enable bit low, or for a self-test line, out[b] = ours[b] and no
 flag is set. The tag of the output is our tag, unchanged.
 
 Errors
