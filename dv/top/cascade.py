@@ -239,6 +239,16 @@ CASES = {
 
 
 # PREPARATION
+def write_lanes(work, codes, chips):
+    """The lanes of the simulated chips for the testbench, and all 32 for the model."""
+    t.phantom.write_adc(work / "phantom.txt", codes)
+    t.phantom.write_adc(work / "adc.txt", codes[:, LANES - chips * CHANNELS:])
+
+
+def load_expect_lanes(work):
+    return t.load_expect(work)["lanes"]
+
+
 def cascade_word(k, enable=True):
     return k | (t.CASCADE_ENABLE if enable else 0)
 
@@ -274,7 +284,7 @@ def prepare(work):
     results, total = model.cascade(fires, partners, k_of, phase, enable_of)
     for chip, bank in enumerate(banks):
         bank.write(work / f"bank_{chip}.txt")
-    t.phantom.write_adc(work / "adc.txt", codes)
+    write_lanes(work, codes, case["chips"])
 
     s = t.Script()
     commit_both(s, banks, case["chips"])
@@ -322,7 +332,8 @@ def prepare(work):
     s.reg_read(t.IRQ_RAW, t.IRQ_CASCADE if flagged else 0, t.IRQ_CASCADE)
     s.write(work / "script.txt")
 
-    t.save_expect(work, num_channels=CHANNELS, lanes=LANES, adc="adc.txt",
+    t.save_expect(work, num_channels=CHANNELS, adc="adc.txt", phantom="phantom.txt",
+                  lanes=LANES if case["chips"] == 2 else CHANNELS,
                   banks={str(GENERATION): "bank_1.txt"}, partner_bank="bank_0.txt",
                   chips=case["chips"], k=case["k"], partners=partners,
                   disable_at=case.get("disable_at"),
@@ -349,7 +360,7 @@ def prepare_reset(work):
     results, total = model.cascade(after, partners, k_of, 0)
     for chip, bank in enumerate(banks):
         bank.write(work / f"bank_{chip}.txt")
-    t.phantom.write_adc(work / "adc.txt", codes)
+    write_lanes(work, codes, 1)
     for name, items in (("partner_before.txt", partners_before), ("partner.txt", partners)):
         stream = model.partner_stream(items, 0)
         cas.write_stream(work / name, stream, min(sample.period for sample in stream))
@@ -391,7 +402,8 @@ def prepare_reset(work):
     s.reg_read(t.IRQ_RAW, t.IRQ_CASCADE if any(total.values()) else 0, t.IRQ_CASCADE)
     s.write(work / "script.txt")
 
-    t.save_expect(work, num_channels=CHANNELS, lanes=LANES, adc="adc.txt",
+    t.save_expect(work, num_channels=CHANNELS, adc="adc.txt", phantom="phantom.txt",
+                  lanes=CHANNELS,
                   banks={str(GENERATION): "bank_1.txt"}, partner_bank="bank_0.txt",
                   chips=1, k=[(0, k)], partners=partners, segment=1,
                   lines=[dict(period=p, line=l, generation=GENERATION) for p, l in after],
@@ -401,11 +413,11 @@ def prepare_reset(work):
 # CHECK
 class CascadeChecker(t.Checker):
     def __init__(self, work):
-        super().__init__(work, first_lane=CHANNELS)
+        super().__init__(work, first_lane=load_expect_lanes(work) - CHANNELS)
         expect = self.expect
         self.k_of = k_schedule(expect["k"])
         partner_bank = t.banks.load(self.work / expect["partner_bank"], CHANNELS)
-        codes = t.phantom.read_adc(self.work / expect["adc"]).reshape(-1, LANES)
+        codes = t.phantom.read_adc(self.work / expect["phantom"]).reshape(-1, LANES)
         self.cascade_model = Model(partner_bank, self.banks[GENERATION], codes, self.origin)
         fires = [(item["period"], item["line"]) for item in expect["lines"]]
         phase = 1 if expect["chips"] == 2 else 0
