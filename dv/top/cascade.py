@@ -96,6 +96,11 @@ class Model:
         for item in partners:
             line, period = item["line"], item["period"]
             sums = self.front(0, line, period).sums
+            if item.get("saturate"):
+                # Partner sums near full scale with the sign of ours, so that the addition
+                # clamps wherever our sum exceeds 2^12.
+                ours = self.front(1, line, period).sums
+                sums = np.where(ours >= 0, 1, -1) * ((1 << 23) - (1 << 12))
             begin = item.get("start", self.start(line, period) + item.get("skew", 0))
             line_tag = cas.tag(line, item.get("generation", GENERATION))
             stream += cas.line_stream(line_tag, sums, begin, item.get("gaps", ()),
@@ -167,7 +172,7 @@ def case_late():
     partners = [dict(period=fires[0][0], line=fires[0][1], skew=k),
                 dict(period=fires[1][0], line=fires[1][1], skew=k + 3),
                 dict(period=fires[2][0], line=fires[2][1], skew=1, gaps=[(100, k)]),
-                dict(period=fires[3][0], line=fires[3][1], skew=0)]
+                dict(period=fires[3][0], line=fires[3][1], skew=0, saturate=True)]
     return dict(chips=1, k=[(0, k)], fires=fires, partners=partners, sink=80)
 
 
