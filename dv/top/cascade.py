@@ -102,9 +102,17 @@ class Model:
                 ours = self.front(1, line, period).sums
                 sums = np.where(ours >= 0, 1, -1) * ((1 << 23) - (1 << 12))
             begin = item.get("start", self.start(line, period) + item.get("skew", 0))
-            line_tag = cas.tag(line, item.get("generation", GENERATION))
+            line_tag = cas.tag(item.get("tag_line", line), item.get("generation", GENERATION))
+            if item.get("extra"):
+                sums = np.concatenate([sums, sums[:item["extra"]]])
             stream += cas.line_stream(line_tag, sums, begin, item.get("gaps", ()),
                                       item.get("stop"), phase)
+            if item.get("headless"):
+                # Samples without a first ahead of the line, as after a partner reset
+                fragment = cas.line_stream(line_tag, sums[:item["headless"]],
+                                           begin - 2 * item["headless"], phase=phase)
+                fragment[0].first = False
+                stream += fragment
         return stream
 
     def cascade(self, fires, partners, k_of, phase, enable_of=lambda period: True):
@@ -186,11 +194,15 @@ def case_stop():
 
 
 def case_generation():
+    # The first line's partner follows 12 samples without a first and sends 20 samples
+    # past N. The second carries the next generation, the third a line index we never
+    # fired, and the fourth is on time.
     k = 3
-    fires = [(FIRST_FIRE + PRI * i, i % 4) for i in range(3)]
-    partners = [dict(period=fires[0][0], line=fires[0][1], skew=1),
+    fires = [(FIRST_FIRE + PRI * i, i % 4) for i in range(4)]
+    partners = [dict(period=fires[0][0], line=fires[0][1], skew=1, headless=12, extra=20),
                 dict(period=fires[1][0], line=fires[1][1], skew=1, generation=GENERATION + 1),
-                dict(period=fires[2][0], line=fires[2][1], skew=1)]
+                dict(period=fires[2][0], line=fires[2][1], skew=2, tag_line=9),
+                dict(period=fires[3][0], line=fires[3][1], skew=0)]
     return dict(chips=1, k=[(0, k)], fires=fires, partners=partners, sink=80)
 
 
@@ -335,6 +347,7 @@ def prepare(work):
     s.reg_read(t.CAS_OVERFLOW, total["overflow"])
     flagged = any(total.values())
     s.reg_read(t.IRQ_RAW, t.IRQ_CASCADE if flagged else 0, t.IRQ_CASCADE)
+    s.reg_read(t.IRQ_STATUS, t.IRQ_CASCADE if flagged else 0, t.IRQ_CASCADE)
     s.write(work / "script.txt")
 
     t.save_expect(work, num_channels=CHANNELS, adc="adc.txt", phantom="phantom.txt",
@@ -480,9 +493,18 @@ class CascadeChecker(t.Checker):
                        f"period {extra[0]}")
 
 
+def check_irq(checker):
+    """irq_o rises if and only if a cascade counter counted (IRQ_ENABLE holds bit 9 only)."""
+    raised = "irq 1" in (checker.work / "tb.log").read_text()
+    if raised != any(checker.expect["counts"].values()):
+        checker.error(f"irq_o {'raised' if raised else 'never raised'}, counts "
+                      f"{checker.expect['counts']}")
+
+
 def check(work):
     checker = CascadeChecker(work)
     checker.check_lines()
+    check_irq(checker)
     model = checker.cascade_model
     chip = 0 if checker.expect["chips"] == 2 else 1
     checker.check_output(lambda line, period: model.front(chip, line, period).sums)
