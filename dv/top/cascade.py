@@ -207,15 +207,15 @@ def case_generation():
 
 
 def case_k_change():
-    # Line 0 at K = 2, then K = 10 written while idle. A write of K = 3 while line 1 is
+    # Line 0 at K = 0, then K = 10 written while idle. A write of K = 3 while line 1 is
     # in flight is refused: its partner at skew 8 would be late if K had dropped to 3.
     # Line 2 runs with the enable cleared while idle, and its partner is ignored.
     gap = 2600
     fires = [(FIRST_FIRE, 0), (FIRST_FIRE + gap, 1), (FIRST_FIRE + 2 * gap, 2)]
-    partners = [dict(period=fires[0][0], line=0, skew=2),
+    partners = [dict(period=fires[0][0], line=0, skew=0),
                 dict(period=fires[1][0], line=1, skew=8),
                 dict(period=fires[2][0], line=2, skew=10, generation=GENERATION + 3)]
-    return dict(chips=1, k=[(0, 2), (fires[1][0], 10)], fires=fires, partners=partners,
+    return dict(chips=1, k=[(0, 0), (fires[1][0], 10)], fires=fires, partners=partners,
                 sink=100, refused_k=3, disable_at=fires[2][0])
 
 

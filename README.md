@@ -86,6 +86,12 @@ Other results:
 - At the top level a 128-tap point echo compresses to within 62 to 78 dB of the
   `scipy.signal.oaconvolve` result, measured on the 16-bit I/Q (`top_point_echo`), and a
   one-partition unit spectrum reproduces its input within 4 LSB (`top_unit_spectrum`).
+- Two 16-channel chips on one 32-element point-target phantom, the first chip's cascade
+  output delayed by 0, 16 and 32 periods at K = 32, give packets bit-exact with the
+  model of the 32-channel sum, and a delay of 33 flags that line late and no other
+  (`top_cascade_two_chip`). Late, gapped, stopped, mismatched, older-tag, overflowing
+  and disabled partners, K changes and a reset in mid-line are each flagged and counted
+  as the cascade section says, with every other line bit-exact (`top_cascade_*`).
 - `make formal` proves by induction on an 8-channel control block that no line straddles
   two generations, that the scan entry comes from the descriptor's bank, that no swap
   happens during admission and that the shadow is never written while its lines are in
@@ -98,9 +104,10 @@ Other results:
 
 ## Known issues
 
-- The cascade partner path is verified by its unit test only (`cascade_unit`, checked
-  cycle by cycle against a model of the cascade section). No top-level test runs a
-  partner chip or a line at K above 0 yet.
+- At the top level the cascade is run with K from 0 to 32 and a partner at most 70
+  periods early, on lines of 256 samples and one pair at the target PRI. A partner early
+  enough that its next line meets our previous line in the FIFO, and a partner tag
+  exactly on the boundary between late and bound, are covered by the unit test only.
 - `cas_*_o` carry our own sums, not our sums plus the partner's, so only two chips can
   be chained.
 - The cascade adds two periods to every line, partner or not, because the partner input
