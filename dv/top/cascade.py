@@ -244,6 +244,45 @@ def case_target_pri():
                 samples=8192, partitions=4, discard=511)
 
 
+def case_random(seed):
+    """Six lines at a random K, each with a partner drawn from the cases above."""
+    rng = np.random.default_rng(seed)
+    k = int(rng.integers(0, cas.K_MAX + 1))
+    samples = int(rng.choice([256, 1024]))
+    fires = [(FIRST_FIRE + PRI * i, i % 4) for i in range(6)]
+    kinds = ["ontime", "early", "late", "gap", "stop", "generation", "index", "stale",
+             "absent"]
+    partners = []
+    for index, (period, line) in enumerate(fires):
+        kind = kinds[int(rng.integers(len(kinds)))]
+        item = dict(period=period, line=line, kind=kind,
+                    skew=int(rng.choice([rng.integers(-40, k + 1), k])))
+        if kind == "early":
+            item["skew"] = int(rng.integers(-120, k - 64))
+        elif kind == "late":
+            item["skew"] = k + int(rng.choice([1, rng.integers(1, 7)]))
+        elif kind == "gap":
+            item["gaps"] = [(int(rng.integers(1, samples - 1)), int(rng.integers(1, 4)))]
+        elif kind == "stop":
+            item["stop"] = int(rng.integers(1, samples))
+        elif kind == "generation":
+            item["generation"] = GENERATION + int(rng.integers(1, 16))
+        elif kind == "index":
+            item["tag_line"] = int(rng.integers(100, 200))
+        elif kind == "stale" and index > 0:
+            previous = fires[index - 1]
+            partners.append(dict(period=previous[0], line=previous[1], stop=50,
+                                 start=period + 464 - 300))
+        if rng.random() < 0.3:
+            item["headless"] = int(rng.integers(1, 20))
+        if rng.random() < 0.3:
+            item["extra"] = int(rng.integers(1, 30))
+        if kind != "absent":
+            partners.append(item)
+    return dict(chips=1, k=[(0, k)], fires=fires, partners=partners, sink=70,
+                samples=samples)
+
+
 CASES = {
     "top_cascade_target_pri": case_target_pri,
     "top_cascade_early_stale": case_early_stale,
@@ -284,7 +323,10 @@ def prepare(work):
     if work.name == "top_cascade_reset":
         prepare_reset(work)
         return
-    case = CASES[work.name]()
+    if work.name.startswith("top_cascade_random_"):
+        case = case_random(int(work.name.rsplit("_", 1)[1]))
+    else:
+        case = CASES[work.name]()
     fires, partners = case["fires"], case["partners"]
     k_of = k_schedule(case["k"])
     scan = two_chip_scan(samples=case.get("samples", SAMPLES),

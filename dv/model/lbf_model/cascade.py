@@ -200,6 +200,8 @@ def run(ours, stream, enable=lambda cycle: True):
 def write_stream(path, stream, start):
     """Partner samples as the cascade model's file, one line per period from start."""
     by_period = {s.period: s for s in stream}
+    if len(by_period) != len(stream):
+        raise ValueError("two partner samples in one period")
     last = max(by_period) if by_period else start - 1
     with open(path, "w") as out:
         for period in range(start, last + 1):
