@@ -42,6 +42,7 @@ tests named here pass in ``make test``, and ``make formal`` runs the commit proo
      - ``cascade_unit``, ``cascade_unit_reseed`` (missing partner line, gap, stopped
        partner, generation and line-index mismatch, older tag, reset in mid-line,
        checked cycle by cycle against a model of the cascade section),
+       ``top_cascade_two_chip_commit`` (two chips committing on different fires),
        ``top_cascade_generation``, ``top_cascade_stop``, ``top_cascade_early_stale`` (older
        tag), ``top_cascade_reset`` (reset in mid-line with the partner running)
    * - R4

@@ -115,11 +115,12 @@ class Model:
                 stream += fragment
         return stream
 
-    def cascade(self, fires, partners, k_of, phase, enable_of=lambda period: True):
-        """Cascade results of our lines in fire order, with K and the enable from the
-        period of the fire, and the counts."""
+    def cascade(self, fires, partners, k_of, phase, enable_of=lambda period: True,
+                generation_of=lambda period: GENERATION):
+        """Cascade results of our lines in fire order, with K, the enable and our
+        generation from the period of the fire, and the counts."""
         stream = self.partner_stream(partners, phase)
-        ours = [cas.OurLine(cas.tag(line, GENERATION), period,
+        ours = [cas.OurLine(cas.tag(line, generation_of(period)), period,
                             self.banks[1].entry(line)["latency"], k_of(period),
                             self.front(1, line, period).sums)
                 for period, line in fires]
@@ -323,6 +324,9 @@ def prepare(work):
     if work.name == "top_cascade_reset":
         prepare_reset(work)
         return
+    if work.name == "top_cascade_two_chip_commit":
+        prepare_commit(work)
+        return
     if work.name.startswith("top_cascade_random_"):
         case = case_random(int(work.name.rsplit("_", 1)[1]))
     else:
@@ -470,6 +474,71 @@ def prepare_reset(work):
                   status=[r.status for r in results], counts=total)
 
 
+def prepare_commit(work):
+    """Two chips that commit on different fires: the partner chip takes generation 2
+    before the second line and our chip before the third, so the second line's partner
+    carries the wrong generation."""
+    k = 12
+    pri = 3200
+    fires = [(FIRST_FIRE + pri * i, i % 4) for i in range(4)]
+    theirs = [GENERATION, GENERATION + 1, GENERATION + 1, GENERATION + 1]
+    ours = [GENERATION, GENERATION, GENERATION + 1, GENERATION + 1]
+    partners = [dict(period=p, line=l, skew=(0, 5, k, 3)[i], generation=theirs[i])
+                for i, (p, l) in enumerate(fires)]
+    k_of = k_schedule([(0, k)])
+    generation_of = dict((p, g) for (p, _), g in zip(fires, ours)).get
+    scan = two_chip_scan()
+    banks = chip_banks(scan, spectra=t.backend.unit_spectra(),
+                       nco_step=round(5 / 32 * (1 << 16)))
+    codes = phantom_codes(scan, fires, fires[-1][0] + PRI + 200)
+    model = Model(*banks, codes)
+    fit_shift(model, fires, partners, k_of, 1)
+    results, total = model.cascade(fires, partners, k_of, 1, generation_of=generation_of)
+    for chip, bank in enumerate(banks):
+        bank.write(work / f"bank_{chip}.txt")
+    write_lanes(work, codes, 2)
+
+    # Each shadow is loaded again after the first commit, so that a second commit needs
+    # only the check.
+    s = t.Script()
+    for chip, bank in enumerate(banks):
+        s(f"chip {chip}")
+        s.reg_write(t.IRQ_ENABLE, t.IRQ_CASCADE)
+        s(f"load_bank bank_{chip}.txt")
+        s.commit(bank.crc(), GENERATION)
+        s(f"load_bank bank_{chip}.txt")
+    s("chip 1")
+    s.reg_write(t.CASCADE, cascade_word(k))
+    s("sink 70 5")
+    s("adc adc.txt")
+    for period, line in fires:
+        s.fire(period, line)
+    s(f"cascade_skew {partners[0]['skew']}")
+    for index, (period, _) in enumerate(fires[1:], 1):
+        for chip, generations in ((0, theirs), (1, ours)):
+            if generations[index] != generations[index - 1]:
+                s(f"wait_until {period - 1500}")
+                s(f"chip {chip}")
+                s.commit(banks[chip].crc(), generations[index])
+                s("chip 1")
+        s(f"wait_until {period - 60}")
+        s(f"cascade_skew {partners[index]['skew']}")
+    s(f"wait_packets {len(fires)}")
+    s.reg_read(t.CAS_LATE, total["late"])
+    s.reg_read(t.CAS_MISMATCH, total["mismatch"])
+    s.reg_read(t.CAS_STALE, total["stale"])
+    s.reg_read(t.CAS_OVERFLOW, total["overflow"])
+    s.reg_read(t.IRQ_RAW, t.IRQ_CASCADE if any(total.values()) else 0, t.IRQ_CASCADE)
+    s.write(work / "script.txt")
+
+    t.save_expect(work, num_channels=CHANNELS, adc="adc.txt", phantom="phantom.txt",
+                  lanes=LANES, banks={str(g): "bank_1.txt" for g in set(ours)},
+                  partner_bank="bank_0.txt", chips=2, k=[(0, k)], partners=partners,
+                  lines=[dict(period=p, line=l, generation=g)
+                         for (p, l), g in zip(fires, ours)],
+                  status=[r.status for r in results], counts=total)
+
+
 # CHECK
 class CascadeChecker(t.Checker):
     def __init__(self, work):
@@ -478,12 +547,14 @@ class CascadeChecker(t.Checker):
         self.k_of = k_schedule(expect["k"])
         partner_bank = t.banks.load(self.work / expect["partner_bank"], CHANNELS)
         codes = t.phantom.read_adc(self.work / expect["phantom"]).reshape(-1, LANES)
-        self.cascade_model = Model(partner_bank, self.banks[GENERATION], codes, self.origin)
+        self.cascade_model = Model(partner_bank, self.banks[min(self.banks)], codes,
+                                   self.origin)
+        generations = {item["period"]: item["generation"] for item in expect["lines"]}
         fires = [(item["period"], item["line"]) for item in expect["lines"]]
         phase = 1 if expect["chips"] == 2 else 0
         results, self.counts = self.cascade_model.cascade(
             fires, expect["partners"], self.k_of, phase,
-            enable_schedule(expect.get("disable_at")))
+            enable_schedule(expect.get("disable_at")), generations.get)
         self.results = dict(zip(fires, results))
         if self.counts != expect["counts"]:
             self.error(f"the model's counts changed since prep: {self.counts}")
@@ -498,7 +569,7 @@ class CascadeChecker(t.Checker):
             self.cache[key] = self.cascade_model.line(line, period, result)
         return self.cache[key]
 
-    def check_output(self, chip_sums):
+    def check_output(self, chip_sums, chip_generation):
         """The cascade output of the chip recorded by the cascade model: its own sums, its
         tag, sample 0 marked first, in the periods the specification gives."""
         try:
@@ -521,7 +592,8 @@ class CascadeChecker(t.Checker):
             for n, row in enumerate(sums):
                 expected.add(begin + n)
                 seen = by_period.get(begin + n)
-                want = (1, n == 0, cas.tag(line, GENERATION), [int(v) for v in row])
+                want = (1, n == 0, cas.tag(line, chip_generation(line, period)),
+                        [int(v) for v in row])
                 if seen is None:
                     self.error(f"line {line} at {period}: no cascade output sample {n}")
                     break
@@ -548,13 +620,19 @@ def check(work):
     checker.check_lines()
     check_irq(checker)
     model = checker.cascade_model
-    chip = 0 if checker.expect["chips"] == 2 else 1
-    checker.check_output(lambda line, period: model.front(chip, line, period).sums)
-    figures = [f"cascade flags per line {checker.expect['status']}, "
-               f"counters {checker.expect['counts']}"]
-    if checker.expect["chips"] == 2:
+    expect = checker.expect
+    chip = 0 if expect["chips"] == 2 else 1
+    ours = {item["period"]: item["generation"] for item in expect["lines"]}
+    theirs = {item["period"]: item.get("generation", GENERATION) for item in expect["partners"]}
+    generation = theirs if chip == 0 else ours
+    checker.check_output(lambda line, period: model.front(chip, line, period).sums,
+                         lambda line, period: generation[period])
+    figures = [f"cascade flags per line {expect['status']}, counters {expect['counts']}"]
+    if expect["chips"] == 2:
         partner = t.Checker(work, packet_file="packets_partner.txt")
-        partner.banks = {GENERATION: model.banks[0]}
+        partner.expect["lines"] = [dict(item, generation=theirs[item["period"]])
+                                   for item in expect["lines"]]
+        partner.banks = {g: model.banks[0] for g in set(theirs.values())}
         partner.check_lines()
         checker.errors += [f"partner chip: {text}" for text in partner.errors]
         figures.append(f"{len(partner.packets)} packets of the partner chip checked")
