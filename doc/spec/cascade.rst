@@ -118,7 +118,7 @@ decides:
      - Older tag. The partner line is discarded and ``CAS_STALE`` counts it.
    * - only started lines without a partner line
      - Late partner. The partner line is discarded without a count, because its line
-       has already failed and been counted.
+       has already failed for the missing partner sample.
    * - none
      - Mismatch (another generation, or a line index we do not have). The partner line
        is discarded and ``CAS_MISMATCH`` counts it. The line that is admitted and not
