@@ -61,7 +61,7 @@ Python 3 with NumPy and SciPy.
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make test` | every self-checking test of `dv/tests.txt` through `dv/run.py` |
 | `make formal` | SymbiYosys proof of the commit logic (`dv/unit/control/formal/`) |
-| `make mutants` | the 30 one-line RTL faults of `dv/mutants/table.tsv`, each applied to a copy and run against its unit's tests, survivors proved equivalent with EQY or waived (`dv/mutants/waived.txt`) |
+| `make mutants` | the 34 one-line RTL faults of `dv/mutants/table.tsv`, each applied to a copy and run against its unit's tests, survivors proved equivalent with EQY or waived (`dv/mutants/waived.txt`) |
 
 The test command, as CI runs it through `.ci/run`, is
 
@@ -90,9 +90,16 @@ Other results:
   two generations, that the scan entry comes from the descriptor's bank, that no swap
   happens during admission and that the shadow is never written while its lines are in
   flight.
-- `make mutants`: of 30 one-line faults, 26 are killed by their unit's tests, 2 are proved
-  equivalent with EQY and 2 are waived as equivalent on legal input, each with its reason
-  in `dv/mutants/waived.txt`.
+- `make mutants`: of the first 30 one-line faults, 26 are killed by their unit's tests, 2
+  are proved equivalent with EQY and 2 are waived as equivalent on legal input, each with
+  its reason in `dv/mutants/waived.txt`. The four cascade faults added later (M32 to M35)
+  were run alone (`python3 dv/mutants/mutants.py run M32 M33 M34 M35`) and all four are
+  killed by `cascade_unit`. The whole table has not been run since.
+- `cascade_unit` runs 54 lines through the cascade unit at K = 0, 4, 8, 32 and random K,
+  with partner delays from 40 periods early to 33 late, gaps, stopped partners, tag
+  mismatches, an older tag, a full FIFO, a disabled partner, a self-test line and a reset
+  in mid-line, and checks every output, line status and event cycle by cycle against a
+  model of the cascade section.
 - `.ci/run` (`make lint elab test formal mutants`) took 22 minutes on a clean clone on an
   8-core machine, most of it the 128-channel builds, the delay runs and the mutants.
 
