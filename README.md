@@ -90,8 +90,9 @@ Other results:
   output delayed by 0, 16 and 32 periods at K = 32, give packets bit-exact with the
   model of the 32-channel sum, and a delay of 33 flags that line late and no other
   (`top_cascade_two_chip`). Late, gapped, stopped, mismatched, older-tag, overflowing
-  and disabled partners, K changes and a reset in mid-line are each flagged and counted
-  as the cascade section says, with every other line bit-exact (`top_cascade_*`).
+  and disabled partners, chips that commit on different fires, K changes and a reset in
+  mid-line are each flagged and counted as the cascade section says, with every other
+  line bit-exact (`top_cascade_*`).
 - `make formal` proves by induction on an 8-channel control block that no line straddles
   two generations, that the scan entry comes from the descriptor's bank, that no swap
   happens during admission and that the shadow is never written while its lines are in
@@ -111,10 +112,10 @@ Other results:
 
 ## Known issues
 
-- At the top level the cascade is run with K from 0 to 32 and a partner at most 70
-  periods early, on lines of 256 samples and one pair at the target PRI. A partner early
-  enough that its next line meets our previous line in the FIFO, and a partner tag
-  exactly on the boundary between late and bound, are covered by the unit test only.
+- At the top level the cascade runs with K from 0 to 32, partners up to 120 periods
+  early and lines of 256 and 1,024 samples, plus one pair of lines at the target PRI. A
+  partner so early that its next line meets our previous line in the FIFO is covered by
+  the unit test only.
 - `cas_*_o` carry our own sums, not our sums plus the partner's, so only two chips can
   be chained.
 - The cascade adds two periods to every line, partner or not, because the partner input
