@@ -421,6 +421,10 @@ module lbf_tb_top
         fail("pready_o high in reset or right after it");
       if (tvalid === 1'b1 || partner_tvalid === 1'b1)
         fail("m_axis_tvalid_o high in reset or right after it");
+      if (cas_valid_out === 1'b1 || first_valid === 1'b1)
+        fail("cas_valid_o high in reset or right after it");
+    end else if (cycle > 1 && ($isunknown(cas_valid_out) || $isunknown(first_valid))) begin
+      fail("cas_valid_o unknown");
     end
   end
 
