@@ -37,6 +37,9 @@ The block runs on one 64 MHz clock, with a 32 MSa/s sample rate, and targets IHP
 - Four line descriptors, admission rules, dropped-line accounting and freeze.
 - Two configuration banks with a 128-bit-per-cycle CRC-32 check and commit at a line
   boundary, generation in every packet header.
+- Cascade ports for a second chip: our sums delayed by a fixed K of 0 to 32 periods
+  plus two, a partner FIFO of 64 samples, matching by line tag and sample index, and
+  counted and flagged late, mismatched, older-tag and FIFO-overflow partner lines.
 - APB4 registers, interrupts and a C register header (`sw/lbf_regs.h`).
 
 `NUM_CHANNELS` sets the size: 128 for the product, 16 for the layout build.
@@ -58,7 +61,7 @@ Python 3 with NumPy and SciPy.
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make test` | every self-checking test of `dv/tests.txt` through `dv/run.py` |
 | `make formal` | SymbiYosys proof of the commit logic (`dv/unit/control/formal/`) |
-| `make mutants` | the 30 one-line RTL faults of `dv/mutants/table.tsv`, each applied to a copy and run against its unit's tests, survivors proved equivalent with EQY or waived (`dv/mutants/waived.txt`) |
+| `make mutants` | the 34 one-line RTL faults of `dv/mutants/table.tsv`, each applied to a copy and run against its unit's tests, survivors proved equivalent with EQY or waived (`dv/mutants/waived.txt`) |
 
 The test command, as CI runs it through `.ci/run`, is
 
@@ -88,21 +91,45 @@ Other results:
   legal period reaches 73.9 dB against its own taps (`top_partition_drop`). A weaker 128-tap point echo compresses to within 61 to
   77 dB of the `scipy.signal.oaconvolve` result on lines beside and on its beam
   (`top_point_echo`).
+- At the top level a 128-tap point echo compresses to within 62 to 78 dB of the
+  `scipy.signal.oaconvolve` result, measured on the 16-bit I/Q (`top_point_echo`), and a
+  one-partition unit spectrum reproduces its input within 4 LSB (`top_unit_spectrum`).
+- Two 16-channel chips on one 32-element point-target phantom, the first chip's cascade
+  output delayed by 0, 16 and 32 periods at K = 32, give packets bit-exact with the
+  model of the 32-channel sum, and a delay of 33 flags that line late and no other
+  (`top_cascade_two_chip`). Late, gapped, stopped, mismatched, older-tag, overflowing
+  and disabled partners, chips that commit on different fires, K changes and a reset in
+  mid-line are each flagged and counted as the cascade section says, with every other
+  line bit-exact (`top_cascade_*`).
 - `make formal` proves by induction on an 8-channel control block that no line straddles
   two generations, that the scan entry comes from the descriptor's bank, that no swap
   happens during admission and that the shadow is never written while its lines are in
   flight.
-- `make mutants`: of 30 one-line faults, 26 are killed by their unit's tests, 2 are proved
-  equivalent with EQY and 2 are waived as equivalent on legal input, each with its reason
-  in `dv/mutants/waived.txt`.
+- `make mutants`: of the first 30 one-line faults, 26 are killed by their unit's tests, 2
+  are proved equivalent with EQY and 2 are waived as equivalent on legal input, each with
+  its reason in `dv/mutants/waived.txt`. The four cascade faults added later (M32 to M35)
+  were run alone (`python3 dv/mutants/mutants.py run M32 M33 M34 M35`) and all four are
+  killed by `cascade_unit`. The whole table has not been run since.
+- `cascade_unit` runs 54 lines through the cascade unit at K = 0, 4, 8, 32 and random K,
+  with partner delays from 40 periods early to 33 late, gaps, stopped partners, tag
+  mismatches, an older tag, a full FIFO, a disabled partner, a self-test line and a reset
+  in mid-line, and checks every output, line status and event cycle by cycle against a
+  model of the cascade section.
 - `.ci/run` (`make lint elab test formal mutants`) took 22 minutes on a clean clone on an
   8-core machine, most of it the 128-channel builds, the delay runs and the mutants.
 
 ## Known issues
 
-- The cascade partner path is not built. The partner inputs are ignored, the cascade
-  latency K reads as zero and `cas_*_o` carry our own sums. There is no late-partner
-  handling.
+- At the top level the cascade runs with K from 0 to 32, partners up to 120 periods
+  early and lines of 256 and 1,024 samples, plus one pair of lines at the target PRI. A
+  partner so early that its next line meets our previous line in the FIFO is covered by
+  the unit test only.
+- `cas_*_o` carry our own sums, not our sums plus the partner's, so only two chips can
+  be chained.
+- The cascade adds two periods to every line, partner or not, because the partner input
+  is registered before the adder.
+- A partner tag is known as older only while it belongs to one of our last four admitted
+  lines. An older partner line than that counts as a mismatch.
 - The self-test is not built. `post_en_i` is ignored and the request bit is reserved.
 - The apodization lookup is one 64-to-1 mux per channel-beam pair (about 301k generic
   cells at 128 channels, counted with Yosys `synth -noabc`), not the cheaper exact
