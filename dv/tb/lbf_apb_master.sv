@@ -56,8 +56,8 @@ module lbf_apb_master
     end
 
   task automatic transfer(input logic write, input logic [APB_ADDR_W-1:0] addr,
-                          input logic [31:0] wdata, output logic [31:0] rdata,
-                          output logic error);
+                          input logic [31:0] wdata, input logic [3:0] strobe,
+                          output logic [31:0] rdata, output logic error);
     // setup phase, back to back with a transfer that ended at this edge if asked
     if (start_now) start_now = 1'b0;
     else if (!back_to_back || transfers == 0 || $time != last_end) @(posedge clk_i);
@@ -68,7 +68,7 @@ module lbf_apb_master
     penable_o = 1'b0;
     pwrite_o  = write;
     pwdata_o  = write ? wdata : 32'h0;
-    pstrb_o   = write ? 4'hF : 4'h0;
+    pstrb_o   = write ? strobe : 4'h0;
 
     // access phase
     @(negedge clk_i);
@@ -88,12 +88,18 @@ module lbf_apb_master
   task automatic write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
                        output logic error);
     logic [31:0] unused;
-    transfer(1'b1, addr, data, unused, error);
+    transfer(1'b1, addr, data, 4'hF, unused, error);
+  endtask
+
+  task automatic write_strobe(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
+                              input logic [3:0] strobe, output logic error);
+    logic [31:0] unused;
+    transfer(1'b1, addr, data, strobe, unused, error);
   endtask
 
   task automatic read(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data,
                       output logic error);
-    transfer(1'b0, addr, 32'h0, data, error);
+    transfer(1'b0, addr, 32'h0, 4'h0, data, error);
   endtask
 
 endmodule

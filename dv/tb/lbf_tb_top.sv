@@ -114,8 +114,15 @@ module lbf_tb_top
   logic ramp_load;
   logic [ADC_W-1:0] ramp_start;
   logic ramp_en;
-  longint ramp_error_period;
-  int ramp_error_channel;
+  logic ramp_request;
+  longint ramp_period;  // first period of the ramp, or -1 for the next one
+  longint ramp_error_period[NUM_CHANNELS];
+  longint ramp_skip_period[NUM_CHANNELS];
+  longint ramp_repeat_period[NUM_CHANNELS];
+  longint stuck_first[NUM_CHANNELS];
+  longint stuck_last[NUM_CHANNELS];
+  logic [ADC_W-1:0] stuck_mask[NUM_CHANNELS];
+  logic [ADC_W-1:0] stuck_value[NUM_CHANNELS];
 
   function automatic logic [ROW_W-1:0] idle_row();
     logic [ROW_W-1:0] row;
@@ -135,8 +142,17 @@ module lbf_tb_top
     ramp_load = 1'b0;
     ramp_start = '0;
     ramp_en = 1'b0;
-    ramp_error_period = -1;
-    ramp_error_channel = -1;
+    ramp_request = 1'b0;
+    ramp_period = -1;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      ramp_error_period[c] = -1;
+      ramp_skip_period[c] = -1;
+      ramp_repeat_period[c] = -1;
+      stuck_first[c] = -1;
+      stuck_last[c] = -2;
+      stuck_mask[c] = '0;
+      stuck_value[c] = '0;
+    end
   end
 
   always @(posedge clk) begin
@@ -170,9 +186,25 @@ module lbf_tb_top
         .ramp_load_i (ramp_load),
         .ramp_start_i(ramp_start),
         .ramp_en_i   (ramp_en),
-        .ramp_error_i(ramp_error_channel == c && period_q == ramp_error_period && phase_q == 0),
-        .data_o      (adc_data[c])
+        .ramp_error_i (period_q == ramp_error_period[c] && phase_q == 0),
+        .ramp_skip_i  (period_q == ramp_skip_period[c] && phase_q == 0),
+        .ramp_repeat_i(period_q == ramp_repeat_period[c] && phase_q == 0),
+        .stuck_mask_i (period_q >= stuck_first[c] && period_q <= stuck_last[c] ? stuck_mask[c] : '0),
+        .stuck_value_i(stuck_value[c]),
+        .data_o       (adc_data[c])
     );
+  end
+
+  // The counters load in the phase-1 cycle before the first ramp strobe, so lane c sends
+  // START + c in that strobe and ramp_en never shows a stale counter.
+  always @(posedge clk) begin
+    ramp_load <= 1'b0;
+    if (ramp_request && !strobe_next && !ramp_load && (ramp_period < 0 || period_next == ramp_period))
+      ramp_load <= 1'b1;
+    if (ramp_load) begin
+      ramp_en <= 1'b1;
+      ramp_request <= 1'b0;
+    end
   end
 
   // TRANSMIT, APB, OUTPUT AND CASCADE MODELS
@@ -350,8 +382,9 @@ module lbf_tb_top
 
       case (command)
         "apb_write": begin
-          void'($sscanf(line, "%s %h %h", command, a, b));
-          u_apb.write(a[APB_ADDR_W-1:0], b, error);
+          c = 32'hF;
+          void'($sscanf(line, "%s %h %h %h", command, a, b, c));
+          u_apb.write_strobe(a[APB_ADDR_W-1:0], b, c[3:0], error);
           if (error) fail($sformatf("write %h: unexpected PSLVERR", a));
         end
         "apb_read", "poll": begin
@@ -375,8 +408,9 @@ module lbf_tb_top
           u_apb.back_to_back = (number != 0);
         end
         "apb_expect_error": begin
-          void'($sscanf(line, "%s %h %h", command, a, b));
-          u_apb.write(a[APB_ADDR_W-1:0], b, error);
+          c = 32'hF;
+          void'($sscanf(line, "%s %h %h %h", command, a, b, c));
+          u_apb.write_strobe(a[APB_ADDR_W-1:0], b, c[3:0], error);
           if (!error) fail($sformatf("write %h: PSLVERR expected", a));
         end
         "load_bank": begin
@@ -426,19 +460,33 @@ module lbf_tb_top
           do_reset(int'(number));
         end
         "ramp": begin
-          void'($sscanf(line, "%s %h", command, a));
-          @(posedge clk);
-          ramp_start <= a[ADC_W-1:0];
-          ramp_load <= 1'b1;
-          ramp_en <= 1'b1;
-          @(posedge clk);
-          ramp_load <= 1'b0;
+          number = -1;
+          count = $sscanf(line, "%s %h %d", command, a, number);
+          ramp_start = a[ADC_W-1:0];
+          ramp_period = count == 3 ? origin + number : -1;
+          if (count == 3 && ramp_period <= period_q) fail($sformatf("ramp at period %0d is in the past", number));
+          ramp_request = 1'b1;
+          while (ramp_request) @(posedge clk);
         end
         "ramp_off": ramp_en = 1'b0;
-        "ramp_error": begin
+        "ramp_error", "ramp_skip", "ramp_repeat": begin
           void'($sscanf(line, "%s %d %d", command, number, number2));
-          ramp_error_channel = int'(number);
-          ramp_error_period = origin + number2;
+          if (number < 0 || number >= NUM_CHANNELS) $fatal(1, "no lane %0d", number);
+          if (origin + number2 <= period_q) fail($sformatf("%s at period %0d is in the past", command, number2));
+          case (command)
+            "ramp_error": ramp_error_period[number] = origin + number2;
+            "ramp_skip": ramp_skip_period[number] = origin + number2;
+            default: ramp_repeat_period[number] = origin + number2;
+          endcase
+        end
+        "ramp_stuck": begin
+          void'($sscanf(line, "%s %d %d %d %d %d", command, number, a, b, number2, data));
+          if (number < 0 || number >= NUM_CHANNELS) $fatal(1, "no lane %0d", number);
+          if (origin + number2 <= period_q) fail($sformatf("ramp_stuck at period %0d is in the past", number2));
+          stuck_mask[number] = ADC_W'(1) << a;
+          stuck_value[number] = b[0] ? ADC_W'(1) << a : '0;
+          stuck_first[number] = origin + number2;
+          stuck_last[number] = origin + longint'(data);
         end
         "strobe_gap": begin
           void'($sscanf(line, "%s %d", command, number));
