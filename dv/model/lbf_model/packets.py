@@ -190,3 +190,27 @@ def compare_iq(packet, expected, tolerance=0, label=""):
     if len(bad) > 8:
         errors.append(f"{label}{len(bad)} mismatches in all")
     return errors
+
+
+def encode(line, generation, entry, iq, status=0, masked=0, dropped_before=0, fire_period=0):
+    """Beats of one complete packet as 64-bit words: header, payload and trailer.
+
+    entry is a decoded scan entry (dict) and iq the I/Q [m, beam] as complex ints.
+    """
+    decimation = entry["decimation"]
+    num_outputs = entry["num_samples"] >> decimation
+    head0 = (line & 0xFF) | (generation & 0xFFFF) << 8 | num_outputs << 24 \
+        | decimation << 38 | BEAM_COUNT_M1 << 40 | (min(dropped_before, 0xFFFF) << 48)
+    head1 = (fire_period & 0xFFFFFFFF) | entry["num_samples"] << 32 | entry["discard"] << 46 \
+        | entry["partitions"] << 55
+    beats = [head0, head1]
+    for m in range(len(iq)):
+        for half in range(2):
+            word = 0
+            for b in range(2):
+                value = iq[m, 2 * half + b]
+                word |= (int(value.real) & 0xFFFF) << (32 * b)
+                word |= (int(value.imag) & 0xFFFF) << (32 * b + 16)
+            beats.append(word)
+    beats.append((status & 0xFFFF) | (min(masked, 0xFFFF) << 16))
+    return beats

@@ -1,0 +1,84 @@
+import math
+import zlib
+
+import numpy as np
+
+from . import backend, frontend, line, packets
+from .bank import Bank, entry_words
+
+# TEST LINE
+NUM_SAMPLES = 256
+DECIMATION_CODE = 1
+LATENCY = 512
+SIN_THETA = (-27449, -9150, 9150, 27449)
+COS_THETA = (1048217, 1048536, 1048536, 1048217)
+STEER_DEGREES = (-1.5, -0.5, 0.5, 1.5)
+GROUP = 16  # channels that share the 16 element positions
+PITCH = 48  # 1/16 sample
+START_DEPTH = 32
+OUTPUT_SHIFT = 8
+
+# SYNTHETIC ECHO
+LEAD_IN = 16  # injected periods before F
+LAST = 767  # last injected period after F
+TARGET_X = 1
+TARGET_Z = 40
+PULSE = (-400, 900, 1800, 900, -400)
+ARRIVAL = (101, 97, 92, 89, 86, 83, 81, 80, 80, 81, 82, 85, 88, 91, 95, 99)  # A_c as listed
+
+
+def direction_codes():
+    """sin and cos of the steering angles as s1.20 codes, rounded to nearest."""
+    sin = tuple(math.floor(math.sin(math.radians(a)) * (1 << 20) + 0.5) for a in STEER_DEGREES)
+    cos = tuple(math.floor(math.cos(math.radians(a)) * (1 << 20) + 0.5) for a in STEER_DEGREES)
+    return sin, cos
+
+
+def bank(num_channels):
+    """The built-in bank as the model sees it: one scan entry, the element pitch, unit
+    weights on every channel-beam, the unit spectrum and the back-end constants."""
+    beams = [(0, SIN_THETA[b], COS_THETA[b]) for b in range(4)]
+    words = entry_words(NUM_SAMPLES, decimation=DECIMATION_CODE, partitions=1, discard=0,
+                        t0=0, latency=LATENCY, beams=beams)
+    elements = [(PITCH * (2 * (c % GROUP) - 15)) & 0xFFFF for c in range(num_channels)]
+    result = Bank(num_channels, scan=[words], elements=elements, start_depth=START_DEPTH,
+                  output_shift=OUTPUT_SHIFT, spectra=backend.unit_spectra())
+    result.full_aperture = True
+    return result
+
+
+def arrivals():
+    """A_c = round(40 + sqrt((3 (2 c - 15) - 1)^2 + 40^2)) for lanes 0 to 15."""
+    return [math.floor(TARGET_Z + math.hypot(3 * (2 * c - 15) - TARGET_X, TARGET_Z) + 0.5)
+            for c in range(GROUP)]
+
+
+def echo(num_channels):
+    """Injected samples [k, channel] for periods F - 16 to F + 767 (row k is F - 16 + k)."""
+    rows = LEAD_IN + LAST + 1
+    samples = np.zeros((rows, num_channels), dtype=np.int64)
+    for c in range(min(GROUP, num_channels)):
+        for i, value in enumerate(PULSE):
+            samples[LEAD_IN + arrivals()[c] - 2 + i, c] = value
+    for c in range(GROUP, num_channels):
+        level = 341 if (c >> 1) & 1 else 682
+        samples[:, c] = level if c % 2 == 0 else -level
+    return samples
+
+
+def test_line(num_channels):
+    """Model result of the test line: the line expectation and the beats the packer forms."""
+    selftest_bank = bank(num_channels)
+    expect = line.run_line(selftest_bank, 0, echo(num_channels), LEAD_IN)
+    entry = selftest_bank.entry(0)
+    status = packets.STATUS_TRK_FAULT * expect.trk_fault \
+        | packets.STATUS_SATURATION * expect.saturation
+    beats = packets.encode(0, 0, entry, expect.iq, status=status, masked=expect.masked,
+                           dropped_before=0, fire_period=0)
+    return expect, beats
+
+
+def signature(beats):
+    """CRC-32 of the beats, each as eight bytes with the least significant byte first."""
+    data = b"".join((beat & (1 << 64) - 1).to_bytes(8, "little") for beat in beats)
+    return zlib.crc32(data) & 0xFFFFFFFF
