@@ -500,6 +500,10 @@ module lbf_tb_top
           void'($sscanf(line, "%s %h %d %h", command, a, number, b));
           u_cascade.send_line(a[CAS_TAG_W-1:0], int'(number), b[SUM_W-1:0]);
         end
+        "post_en": begin
+          void'($sscanf(line, "%s %d", command, number));
+          post_en = number != 0;
+        end
         "end": break;
         default: $fatal(1, "unknown script command '%s'", command);
       endcase

@@ -176,7 +176,9 @@ class Checker:
         self.banks = {int(g): banks.load(self.work / f, self.num_channels)
                       for g, f in self.expect["banks"].items()}
         codes = phantom.read_adc(self.work / self.expect["adc"])
-        self.samples = frontend.ingest(codes.reshape(-1, self.num_channels))
+        self.dead_mask = self.expect.get("dead_mask", 0)
+        self.samples = frontend.ingest(codes.reshape(-1, self.num_channels),
+                                       self.expect.get("offsets"), self.dead_mask)
         beats = packets.read_beats(self.work / "packets.txt")
         segment = self.expect.get("segment", 0)
         beats = [b for b in beats if b[3] == segment]
@@ -193,7 +195,8 @@ class Checker:
         if key not in self.cache:
             bank = self.banks[generation]
             self.cache[key] = lines.run_line(bank, line, self.samples, period,
-                                             fire_period=self.origin + period)
+                                             fire_period=self.origin + period,
+                                             dead_mask=self.dead_mask)
         return self.cache[key]
 
     def packet_of(self, period):

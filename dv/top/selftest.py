@@ -1,0 +1,263 @@
+import csv
+import math
+import re
+import shutil
+import sys
+from pathlib import Path
+
+import toplib as t
+from lbf_model import packets
+from lbf_model import selftest as model
+
+SELFTEST_STATUS = 0x058
+SELFTEST_SIGNATURE = 0x05C
+DEAD_MASK = 0x080
+LANE_OFFSET = 0x100
+CTRL_SELFTEST = 1 << 2
+IRQ_SELFTEST_DONE = 1 << 10
+RUNNING, DONE, PASS, FAIL = 1, 2, 4, 8
+RESULT = DONE | PASS | FAIL | RUNNING
+BUGS = t.ROOT / "dv" / "selftest_bugs.tsv"
+BUG_FIELDS = ["id", "file", "line", "old", "new", "fault"]
+BUG_FILES = ("rtl/lbf_bfsum_tree.sv", "rtl/lbf_fft_stage.sv", "rtl/lbf_ddc_mix.sv")
+BUG_SEED = 10
+LINE_PERIODS = 4096 + 16  # lead-in and the time-out of the test line
+
+
+def signature():
+    return model.signature(model.test_line(16)[1])
+
+
+def passed(s, expected=None):
+    """Wait for the result and check a pass with the model's signature."""
+    s.poll(SELFTEST_STATUS, DONE, DONE)
+    s.reg_read(SELFTEST_STATUS, DONE | PASS, RESULT)
+    s.reg_read(SELFTEST_SIGNATURE, signature() if expected is None else expected)
+    s.reg_read(t.IRQ_RAW, IRQ_SELFTEST_DONE, IRQ_SELFTEST_DONE)
+    s.reg_write(t.IRQ_RAW, IRQ_SELFTEST_DONE)
+
+
+def idle_expect(work, channels):
+    """No packet at all: the test line never reaches the output."""
+    t.phantom.write_adc(work / "adc.txt", t.random_adc(4, channels, seed=1))
+    t.save_expect(work, num_channels=channels, adc="adc.txt", banks={}, lines=[])
+
+
+# CASES
+def power_on(work, channels):
+    """The power-on test on the default state."""
+    s = t.Script()
+    s("sink 100 1")
+    s.reg_write(t.IRQ_ENABLE, IRQ_SELFTEST_DONE)
+    passed(s)
+    s.reg_read(t.IRQ_STATUS, IRQ_SELFTEST_DONE, IRQ_SELFTEST_DONE)
+    s.reg_read(t.GENERATION, 0)
+    s.reg_read(t.STATUS, 0, 0xFF)
+    for counter in (t.FIRE_REFUSED, t.FIRE_DROPPED, t.LINES_DROPPED, 0x03C, t.TRACKING_FAULTS):
+        s.reg_read(counter, 0)
+    s.write(work / "script.txt")
+    idle_expect(work, channels)
+    return ["post_en=1"]
+
+
+def request(work, channels):
+    """A requested test with masked elements, lane offsets, generation 7, lines in flight
+    and lost lines pending, and fires while it runs."""
+    bank = t.scan_bank(channels, num_lines=4, num_samples=512, decimation=1)
+    dead_mask = (1 << 3) | (1 << 10)
+    offsets = [((37 * c) % 201) - 100 for c in range(channels)]
+    first = (100, 0)
+    in_flight = (2200, 1)
+    header = t.header_period(in_flight[0], 0)
+    drops = [(header + 40, 200), (header + 50, 201)]  # index past NUM_LINES
+    request_period = header + 100
+    refused = [(request_period + 600, 2), (request_period + 1400, 3)]
+    last = (request_period + LINE_PERIODS + 600, 2)
+
+    codes = t.random_adc(last[0] + 1600, channels, seed=17, spread=900)
+    samples = t.frontend.ingest(codes, offsets, dead_mask)
+    peak = 1
+    for period, line in (first, in_flight, last):
+        expect = t.lines.run_line(bank, line, samples, period, dead_mask=dead_mask)
+        peak = max(peak, int(abs(expect.iq.real).max()), int(abs(expect.iq.imag).max()))
+    bank.output_shift = max(0, math.ceil(math.log2(peak / (0.5 * 32767))))
+    bank.write(work / "bank_a.txt")
+    t.phantom.write_adc(work / "adc.txt", codes)
+
+    s = t.Script()
+    s.reg_write(t.IRQ_ENABLE, IRQ_SELFTEST_DONE | t.IRQ_LINE_DROP)
+    s.reg_write(DEAD_MASK, dead_mask)
+    for c in range(channels):
+        s.reg_write(LANE_OFFSET + 4 * c, offsets[c])
+
+    # Generation 7: the two physical banks take turns, each loaded once
+    s("load_bank bank_a.txt")
+    s.commit(bank.crc(), 1)
+    s("load_bank bank_a.txt")
+    for generation in range(2, 8):
+        s.commit(bank.crc(), generation)
+
+    s("sink 70 3")
+    s("adc adc.txt")
+    for period, line in [first, in_flight] + drops + refused + [last]:
+        s.fire(period, line)
+
+    # The request waits for the line in flight and refuses every fire from then on
+    s(f"wait_until {request_period}")
+    s.reg_write(t.CTRL, CTRL_SELFTEST)
+    s.reg_read(SELFTEST_STATUS, RUNNING, RESULT)
+    s.reg_read(t.FIRE_DROPPED, 2)
+    s.reg_read(t.LAST_DROP, drops[-1][1], 0xFF)
+    s.reg_write(t.CTRL, CTRL_SELFTEST)  # ignored while the test waits
+    passed(s)
+    s(f"wait_until {refused[-1][0] + 10}")
+    s.reg_read(SELFTEST_STATUS, DONE | PASS, RESULT)
+    s.reg_read(t.FIRE_REFUSED, len(refused))
+    s.reg_read(t.FIRE_DROPPED, len(drops))
+    s.reg_read(t.LAST_DROP, drops[-1][1], 0xFF)
+    s.reg_read(t.LINES_DROPPED, 0)
+    s.reg_read(t.GENERATION, 7)
+    s.reg_read(t.TRACKING_FAULTS, 0)
+
+    # The next real line reports the two lost lines
+    s("wait_packets 3")
+    s.reg_read(t.FIRE_REFUSED, len(refused))
+    s.reg_read(t.FIRE_DROPPED, len(drops))
+    s.write(work / "script.txt")
+
+    lines = [dict(period=first[0], line=first[1], generation=7, dropped_before=0),
+             dict(period=in_flight[0], line=in_flight[1], generation=7, dropped_before=0),
+             dict(period=last[0], line=last[1], generation=7, dropped_before=len(drops))]
+    lines += [dict(period=p, line=l, outcome="absent") for p, l in drops + refused]
+    t.save_expect(work, num_channels=channels, adc="adc.txt", banks={"7": "bank_a.txt"},
+                  lines=lines, offsets=offsets, dead_mask=dead_mask)
+    return [f"request in period {request_period}, fires refused at "
+            f"{[p for p, _ in refused]}, lines dropped at {[p for p, _ in drops]}"]
+
+
+def reset(work, channels):
+    """Reset in the middle of a test, with and without the strap, and a read in the first
+    cycle after each reset."""
+    s = t.Script()
+    s("sink 100 1")
+    passed(s)
+
+    # Reset in mid-test with the strap high: the test runs again
+    s.reg_write(t.CTRL, CTRL_SELFTEST)
+    s.reg_read(SELFTEST_STATUS, RUNNING, RESULT)
+    s("wait 500")
+    s.reg_read(SELFTEST_STATUS, RUNNING, RESULT)
+    s("reset 20")
+    s.reg_read(SELFTEST_SIGNATURE, 0)
+    s.reg_read(SELFTEST_STATUS, 0, DONE | PASS | FAIL)
+    s.reg_read(t.IRQ_RAW, 0)
+    passed(s)
+
+    # Reset in mid-test with the strap low: no test until one is requested
+    s.reg_write(t.CTRL, CTRL_SELFTEST)
+    s("wait 700")
+    s("post_en 0")
+    s("reset 20")
+    s.reg_read(SELFTEST_STATUS, 0)
+    s.reg_read(SELFTEST_SIGNATURE, 0)
+    s.reg_read(t.CTRL, 0)
+    s("wait 2000")
+    s.reg_read(SELFTEST_STATUS, 0)
+    s.reg_read(t.IRQ_RAW, 0)
+    s.reg_write(t.CTRL, CTRL_SELFTEST)
+    passed(s)
+    s.write(work / "script.txt")
+    idle_expect(work, channels)
+    return ["reset at 500 and 700 periods into a test"]
+
+
+# DELIBERATE TEST BUGS
+def read_bugs():
+    with open(BUGS) as source:
+        rows = [r for r in csv.reader(source, delimiter="\t") if r and not r[0].startswith("#")]
+    if rows[0] != BUG_FIELDS:
+        sys.exit(f"{BUGS.name}: header {rows[0]}, expected {BUG_FIELDS}")
+    return {row[0]: dict(zip(BUG_FIELDS, row)) for row in rows[1:]}
+
+
+def draw(count):
+    """Add data-path bugs drawn with the mutant operators from BUG_FILES, one per file."""
+    sys.path.insert(0, str(t.ROOT / "dv" / "mutants"))
+    import mutants
+    import random
+
+    bugs = read_bugs()
+    chooser = random.Random(BUG_SEED)
+    lines = BUGS.read_text().rstrip("\n").split("\n")
+    for path in BUG_FILES[:count]:
+        pool = [c for c in mutants.candidates([path]) if c[2] == "data"]
+        _, number, _, old, new = pool[chooser.randrange(len(pool))]
+        bug_id = f"d{len(bugs)}"
+        bugs[bug_id] = None
+        lines.append("\t".join([bug_id, path, str(number), old.strip(), new.strip(),
+                                "drawn with the mutant operators"]))
+    BUGS.write_text("\n".join(lines) + "\n")
+
+
+def planted(work, channels, bug_id):
+    """A copy of the RTL with one planted line, whose self-test must report fail."""
+    bug = read_bugs()[bug_id]
+    copy = work / "rtl"
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(t.ROOT / "rtl", copy)
+    target = copy / Path(bug["file"]).relative_to("rtl")
+    text = target.read_text().split("\n")
+    index = int(bug["line"]) - 1
+    if index >= len(text) or text[index].strip() != bug["old"].strip():
+        sys.exit(f"bug {bug_id}: line {bug['line']} of {bug['file']} is no longer the old text")
+    indent = re.match(r"\s*", text[index]).group(0)
+    text[index] = indent + bug["new"].strip()
+    target.write_text("\n".join(text))
+
+    # File lists that name the copy in place of rtl/
+    relative = copy.relative_to(t.ROOT).as_posix()
+    file_list = re.sub(r"\brtl(?=/|$)", relative, (t.ROOT / "rtl" / "lbf.f").read_text(), flags=re.M)
+    (work / "lbf.f").write_text(file_list)
+    tb_list = (t.ROOT / "dv" / "tb" / "tb.f").read_text()
+    if "-f rtl/lbf.f" not in tb_list:
+        sys.exit("dv/tb/tb.f does not include rtl/lbf.f")
+    (work / "tb.f").write_text(tb_list.replace("-f rtl/lbf.f", f"-f {work.relative_to(t.ROOT).as_posix()}/lbf.f"))
+
+    s = t.Script()
+    s("sink 100 1")
+    s.poll(SELFTEST_STATUS, DONE, DONE)
+    s.reg_read(SELFTEST_STATUS, DONE | FAIL, RESULT)
+    s.reg_read(t.IRQ_RAW, IRQ_SELFTEST_DONE, IRQ_SELFTEST_DONE)
+    s.write(work / "script.txt")
+    idle_expect(work, channels)
+    return [f"bug {bug_id} in {bug['file']}: {bug['old'].strip()} -> {bug['new'].strip()}"]
+
+
+CASES = {
+    "top_selftest_post": (power_on, 16),
+    "top_selftest_post_128": (power_on, 128),
+    "top_selftest_request": (request, 16),
+    "top_selftest_reset": (reset, 16),
+}
+
+
+def prepare(work):
+    if work.name.startswith("top_selftest_bug_"):
+        report = planted(work, 16, work.name.removeprefix("top_selftest_bug_"))
+    else:
+        case, channels = CASES[work.name]
+        report = case(work, channels)
+    (work / "report.txt").write_text("\n".join(report) + "\n")
+
+
+def check(work):
+    print((work / "report.txt").read_text(), end="")
+    checker = t.Checker(work)
+    checker.check_lines()
+    return checker.finish()
+
+
+if __name__ == "__main__":
+    if sys.argv[1:] == ["draw"]:
+        raise SystemExit(draw(len(BUG_FILES)))
+    raise SystemExit(t.main(prepare, check))
