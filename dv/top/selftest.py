@@ -45,9 +45,9 @@ def idle_expect(work, channels):
 
 # CASES
 def power_on(work, channels):
-    """The power-on test on the default state."""
+    """The power-on test on the default state, with a sink that is never ready."""
     s = t.Script()
-    s("sink 100 1")
+    s("sink 0 1")
     s.reg_write(t.IRQ_ENABLE, IRQ_SELFTEST_DONE)
     passed(s)
     s.reg_read(t.IRQ_STATUS, IRQ_SELFTEST_DONE, IRQ_SELFTEST_DONE)

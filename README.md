@@ -60,6 +60,13 @@ Python 3 with NumPy and SciPy.
 | `make formal` | SymbiYosys proof of the commit logic (`dv/unit/control/formal/`) |
 | `make mutants` | the 30 one-line RTL faults of `dv/mutants/table.tsv`, each applied to a copy and run against its unit's tests, survivors proved equivalent with EQY or waived (`dv/mutants/waived.txt`) |
 
+The expected self-test signature in `rtl/lbf_selftest_sig_pkg.sv` is generated from the
+reference model by `python3 dv/model/gen_selftest_signature.py` (`--check` compares the
+committed file with the model). `dv/selftest_bugs.tsv` lists deliberate test bugs, each
+one line planted in a copy of `rtl/` under `build/`, never in the product. The tests
+`top_selftest_bug_*` of `make test` build each copy and require its power-on self-test to
+report fail (`python3 dv/run.py --jobs 2 'top_selftest_bug_*'` runs them alone).
+
 The test command, as CI runs it through `.ci/run`, is
 
 ```
