@@ -406,7 +406,7 @@ Access types:
      - ``FIRE_REFUSED``
      - WC
      - 0
-     - fires refused while frozen, freezing or without a valid bank
+     - fires refused while frozen, freezing, during a self-test or without a valid bank
    * - 0x034
      - ``FIRE_DROPPED``
      - WC
@@ -460,13 +460,14 @@ Access types:
      - ``SELFTEST_STATUS``
      - RO
      - 0
-     - self-test state: running in 0, done in 1, pass in 2, fail in 3. Done, pass and
-       fail clear when a test starts.
+     - self-test state: running in 0, done in 1, pass in 2, fail in 3. A test starts
+       when its request is taken: running is set and done, pass and fail clear. Running
+       stays set through the wait for lines in flight, until the result.
    * - 0x05C
      - ``SELFTEST_SIGNATURE``
      - RO
      - 0
-     - CRC-32 signature of the last completed self-test
+     - CRC-32 signature of the last completed self-test, after the final complement
    * - 0x080 + 4 i
      - ``DEAD_MASK[i]``
      - RW
@@ -482,12 +483,14 @@ Access types:
      - ``RAMP_FAIL[i]``
      - RO
      - 0
-     - sticky ramp-check fail bits of lanes 32 i to 32 i + 31
+     - sticky ramp-check fail bits of lanes 32 i to 32 i + 31, cleared by reset and
+       when ``CTRL.TEST_PATTERN`` is set after being clear
    * - 0x400 + 4 c
      - ``RAMP_ERRORS[c]``
      - RO
      - 0
-     - ramp-check error count of lane c in 15:0
+     - ramp-check error count of lane c in 15:0, saturating at 0xFFFF, cleared like
+       ``RAMP_FAIL``
 
 Registers exist for c < ``NUM_CHANNELS`` only. Every other offset in 0x00000 to 0x0FFFF
 is unmapped.
@@ -511,11 +514,14 @@ is unmapped.
    * - 2
      - ``SELFTEST``
      - W1S
-     - self-test request. Reads as zero.
+     - self-test request, taken when ``pstrb_i[0]`` is set. Reads as zero. Ignored
+       while a test waits or runs.
    * - 3
      - ``TEST_PATTERN``
      - RW
-     - ramp test-pattern check enable (``test_pattern_en`` of the ingest)
+     - ramp test-pattern check enable. The first sample period with it set clears
+       every ``RAMP_FAIL`` bit and ``RAMP_ERRORS`` count and only seeds the comparison.
+       Clearing it stops the check and keeps the bits and counts.
 
 .. list-table:: STATUS fields
    :header-rows: 1
@@ -588,7 +594,7 @@ is unmapped.
      - a strobe error is detected
    * - 7
      - ``RAMP_FAIL``
-     - a lane's ramp fail bit rises
+     - a lane's ramp fail bit rises, also again after a clear by ``TEST_PATTERN``
    * - 8
      - ``TRACKING_FAULT``
      - the front end reports a line with a tracking fault
@@ -681,3 +687,20 @@ Requests that meet
      - A read returns the value held in its first access cycle.
    * - ``GENERATION`` read and swap
      - A read sampled in the swap cycle returns the old generation.
+   * - self-test request and lines in flight
+     - Admission stops at the request, every later fire is refused and counted in
+       ``FIRE_REFUSED``, and the test line starts once every admitted line has left the
+       packer. A fire in the request cycle is still evaluated. The test line is always
+       alone in the data path.
+   * - self-test and commit
+     - Neither waits for the other. The test uses no bank and no generation, and a
+       commit may check, arm or swap while a test waits or runs.
+   * - self-test and freeze
+     - A test may run while freezing or frozen. ``FROZEN`` is reached only after the test
+       line has left, and the block stays frozen after the test.
+   * - self-test request and a running test
+     - The request is ignored.
+   * - ``TEST_PATTERN`` and lines in flight
+     - The check reads the raw ADC codes and never changes the samples, so it can be
+       enabled or disabled at any time without affecting a line. With the pattern
+       applied to the lanes the lines carry the ramp.

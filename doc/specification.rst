@@ -99,8 +99,8 @@ Admission
 ``lbf_lineseq`` reads the scan entry of every fire from the bank that is active in the
 fire cycle, and accepts the line only when all of these hold:
 
-#. the block is running (not frozen, not freezing, not in self-test) and a valid bank
-   exists;
+#. the block is running (not frozen, not freezing, no self-test waiting or running) and a
+   valid bank exists;
 #. the line index is below the bank's ``NUM_LINES``;
 #. the entry is legal: N a multiple of 128 in [128, 8192], decimation not 0,
    D < 128 P, L in [L_MIN, L_MAX];
@@ -109,9 +109,11 @@ fire cycle, and accepts the line only when all of these hold:
 #. the pulse repetition interval is at least PRI_MIN: F - F_prev >= 1,280;
 #. a descriptor slot is free.
 
-The host must also keep ``START_DEPTH`` of every bank at 32 (16 samples) or more. The
-aperture recursion is exact only from that depth on, and the delay tracker needs at least
-12. Admission does not check it, so a smaller value gives wrong weights and no error.
+Every bank has ``START_DEPTH`` of 32 (16 samples) or more, because the aperture recursion
+is exact only from that depth on (the delay tracker needs 12). The register path enforces
+it: a shadow write of that word below 32, or without both low byte strobes, is refused
+with PSLVERR and changes nothing (see :doc:`interface`). A bank with a smaller value can
+therefore never pass its CRC check, and admission needs no rule for it.
 
 F_prev and the other previous values belong to the last accepted line. A fire refused for
 reason 1 is only counted (``FIRE_REFUSED``). A fire refused for any other reason drops the
@@ -208,16 +210,18 @@ ignored, and ``cas_*_o`` carry our own sums with our tag.
 Self-test
 ---------
 
-After reset with ``post_en_i`` high, and on a register request, the self-test waits until
-no line is in flight and runs one short line on a built-in bank of constants. The test
-line uses zero lane offsets, an empty dead mask, generation 0 and a dropped count of 0 in
-its header, whatever the live settings are, so the signature depends on nothing but the
-chip. It never changes the banks, the generation or the real dropped-line count. Its
-packet beats are folded into a CRC-32 signature and not sent. Fires are refused and counted
-while it runs.
-
-The self-test unit is not built in this release. The request bit is reserved and
-``post_en_i`` is ignored.
+After reset with ``post_en_i`` high, and on a write of 1 to ``CTRL.SELFTEST``, the
+self-test stops admission, waits until no line is in flight and runs one short test line
+on the built-in bank ``BANK_SELFTEST``. A synthetic point echo replaces the ADC lanes, so
+lane offsets and the live dead mask have no effect. The test line has an empty dead mask,
+generation 0, line index 0, and a dropped count of 0 and a fire period of 0 in its header,
+whatever the live settings are, so the signature depends on nothing but the chip. It never
+changes the banks, the generation or the real dropped-line count. The packer folds the
+test line's beats into a CRC-32 signature instead of writing them to the output FIFO, so a
+stalled sink cannot affect the test. Fires are refused for reason 1 and counted in
+``FIRE_REFUSED`` from the request until the result. The result is reported in
+``SELFTEST_STATUS`` and the ``SELFTEST_DONE`` interrupt. The test line, the echo and the
+signature are specified bit-exactly in :doc:`spec/selftest`.
 
 Unit sections
 -------------

@@ -1,9 +1,9 @@
 Control
 =======
 
-``lbf_control`` holds three units: the APB slave with its registers and counters
-(``lbf_regs``), the configuration banks with the CRC-checked commit (``lbf_cfgbank``) and
-the line sequencer (``lbf_lineseq``). The register map, the transfer timing and the
+``lbf_control`` holds four units: the APB slave with its registers and counters
+(``lbf_regs``), the configuration banks with the CRC-checked commit (``lbf_cfgbank``), the
+line sequencer (``lbf_lineseq``) and the self-test (``lbf_selftest``). The register map, the transfer timing and the
 outcome of requests that meet are in :doc:`../interface`. This note gives the behaviour
 behind them.
 
@@ -45,6 +45,12 @@ consecutive words, or one bin of four partitions for the spectra). The row is
 read in the first access cycle, the word is extracted or merged with the strobed bytes in
 the second, and a write lands in the third, the cycle with ``pready_o`` high. The host has
 priority over the CRC engine on every RAM port.
+
+A write of bank-register word 1 (``START_DEPTH``) whose bits 11:0 are below
+``START_DEPTH_MIN`` (32), or whose ``pstrb_i`` 1:0 is not 0b11, is refused like a write
+to an unmapped word: it ends with PSLVERR, changes nothing and does not abort a commit.
+The check uses the write data and strobes only, so a bank that passes its CRC check always
+has a legal start depth.
 
 Commit
 ~~~~~~
@@ -166,6 +172,16 @@ writes ``fe_status_i`` into the named slot's status. ``MASKED_TAPS`` adds its ma
 count, and a set ``trk_fault`` increments ``TRACKING_FAULTS`` and raises
 ``TRACKING_FAULT``. ``overrun_drop_i`` increments ``LINES_DROPPED`` and raises
 ``OVERRUN``.
+
+Self-test line
+~~~~~~~~~~~~~~
+
+The self-test unit (:doc:`selftest`) sits in ``lbf_control``. While it waits or runs, rule
+1 refuses every fire. When it admits its test line, the sequencer writes the descriptor it
+supplies into the lowest free slot, with an empty dead mask and a cleared status, and
+pulses ``admit_valid_o`` in the next cycle as for any admission. The test line does not
+change the previous-line values of rules 4 to 6, and it marks neither physical bank as in
+use, so it never makes the shadow busy.
 
 Freeze
 ~~~~~~

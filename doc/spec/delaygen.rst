@@ -91,8 +91,9 @@ period. We work with the raw field codes:
      - 1/2 sample
 
 A line of the self-test bank (``BANK_SELFTEST``) uses built-in values instead of the two
-tables: Ex_c = 48 (2 c - ``NUM_CHANNELS`` + 1), Ez_c = 0 (a 6-sample pitch centred on
-x = 0) and R0 = 32 (16 samples).
+tables: Ex_c = 48 (2 (c mod 16) - 15), Ez_c = 0 and R0 = 32 (16 samples). Every group of
+16 channels sits on the same 6-sample pitch centred on x = 0, so the self-test line has the
+same delays in every build.
 
 For each channel-beam the line constants are
 

@@ -123,6 +123,15 @@ A mismatch found in period t is visible on ``ramp_errors_o`` and ``ramp_fail_o``
 first cycle of period t + 1. A clear takes effect in the phase-1 cycle of the enable's
 first period.
 
+The enable is ``CTRL.TEST_PATTERN``, which changes at the completion of its APB write and
+is sampled in the next phase-0 cycle. ``RAMP_FAIL`` and ``RAMP_ERRORS`` read the outputs
+directly, and the ``RAMP_FAIL`` interrupt is raised in the cycle after any fail bit goes
+from 0 to 1. So the host enables the check, waits at least one sample period, and then
+reads clean state: a fail bit set from then on belongs to this run of the pattern.
+Disabling and enabling again starts a new run, and the first sample of it is only a seed,
+so a skip across the pause is never counted. The checker never alters the samples, so it
+may run while lines are in flight.
+
 Reset
 -----
 

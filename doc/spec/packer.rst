@@ -37,6 +37,9 @@ Ports
    * - ``idle_o``
      - out
      - no line is open, the FIFO is empty and no beat is on the bus
+   * - ``sig_valid_o``, ``sig_data_o``
+     - out
+     - one beat of a self-test line, for the signature
    * - ``m_axis_*``
      - out, in
      - AXI4-Stream master
@@ -157,6 +160,15 @@ then.
 
 A line is open from its first sample until this pulse. ``idle_o`` is high when no line is
 open, the FIFO is empty and ``m_axis_tvalid_o`` is low.
+
+Self-test line
+--------------
+
+A line of bank ``BANK_SELFTEST`` is packed like any line, one beat per cycle in the same
+order, but its beats go to ``sig_valid_o`` and ``sig_data_o`` instead of the FIFO. Header
+beat 0 carries 0 in the dropped-count field and header beat 1 carries 0 in the fire-period
+field. The dropped count is neither reported nor cleared by such a line, and the line can
+never overrun. It finishes with its trailer like a complete line.
 
 Reset
 -----

@@ -1,0 +1,293 @@
+Self-test
+=========
+
+``lbf_selftest`` checks the whole receive chain without the host's configuration. It runs
+one short test line on the built-in bank ``BANK_SELFTEST``, drives a synthetic point echo
+into the ingest in place of the ADC lanes, and folds the beats that the packer forms for
+the test line into a CRC-32 signature. The test line never enters the output FIFO and no
+packet is sent for it. The signature is compared with a constant computed by the reference
+model, and the result is reported in ``SELFTEST_STATUS``, ``SELFTEST_SIGNATURE`` and the
+``SELFTEST_DONE`` interrupt.
+
+The unit sits inside ``lbf_control``. The line sequencer takes the test line into a
+descriptor slot, the data path treats it as an ordinary line of bank ``BANK_SELFTEST``, and
+the packer diverts its beats to the signature.
+
+Sequence
+--------
+
+A test starts when a request is taken, and goes through these steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Step
+     - What happens
+     - Left when
+   * - wait
+     - ``SELFTEST_STATUS.RUNNING`` is set and done, pass and fail are cleared. Admission
+       stops: every fire from now on is refused for reason 1 and counted in
+       ``FIRE_REFUSED``. Lines already admitted, and a fire under evaluation, run on.
+     - no descriptor slot is valid, no fire is under evaluation and the time base is
+       locked, in a phase-1 cycle
+   * - lead-in
+     - The echo is injected for 16 periods. The CRC register is set to 0xFFFFFFFF.
+     - the tick cycle of the 17th period, which is period F
+   * - line
+     - In the tick cycle of period F the test line is admitted with fire period F. The echo
+       is injected up to period F + 767. Every packer beat of the test line is folded into
+       the CRC.
+     - the packer reports the test line done, or 4,096 periods after F
+   * - result
+     - ``SELFTEST_SIGNATURE`` takes the complemented CRC. Pass is set when it equals
+       ``SELFTEST_SIGNATURE`` of ``lbf_selftest_sig_pkg``, fail otherwise. Done is set,
+       running is cleared, ``SELFTEST_DONE`` is raised and admission resumes.
+     - one cycle
+
+A test line that is not done 4,096 periods after F ends the test with fail. The signature
+register then holds the complemented CRC of the beats folded so far. A good chip finishes
+the test line about 1,300 periods after F.
+
+Requests
+--------
+
+A request comes from a write of 1 to ``CTRL.SELFTEST`` (with ``pstrb_i[0]`` set), or from
+``post_en_i``. The strap is sampled once, in the first cycle after the block leaves reset,
+so a test requested by it starts in that cycle. A request waits for the first ADC strobe,
+because the test line is timed by the time base.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Situation
+     - Outcome
+   * - lines in flight
+     - The test waits until every admitted line has left the packer. Admission is
+       stopped from the request on, so the wait ends, and the test line is always alone
+       in the data path.
+   * - a fire in the request cycle
+     - Rule 1 is evaluated in the fire cycle with the state before the request, so the
+       fire is evaluated normally and the test waits for its line if it is admitted.
+   * - a commit pending, checking or armed
+     - The test neither waits for the commit nor stops it. The test line uses neither
+       bank nor the generation. An armed commit that finds no line in flight swaps at
+       once, so it never swaps during the test line unless a fire arrives, and a swap
+       during the test changes nothing in the test.
+   * - freeze
+     - A test may run while freezing or frozen. The freeze completes only when the test
+       line has left, and the block stays frozen after the test.
+   * - a request during a test
+     - Ignored, whether the test waits or runs.
+   * - reset
+     - Ends the test without a result. ``SELFTEST_STATUS`` and ``SELFTEST_SIGNATURE`` are
+       0 after reset, and a test runs again only when ``post_en_i`` is high or a new
+       request is written.
+
+The test never writes a bank, never reads the host's banks, never changes the generation,
+and leaves ``FIRE_DROPPED``, ``LINES_DROPPED``, ``LAST_DROP`` and the dropped count of the
+packer unchanged. The next real packet therefore reports every line lost before it.
+``MASKED_TAPS`` and ``TRACKING_FAULTS`` count the test line like any line (0 on a good
+chip). The next real fire is checked by the admission rules against the last real line.
+
+Test line
+---------
+
+The line sequencer writes this descriptor into the lowest free slot and the dead mask of
+the slot is empty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - line index
+     - 0
+   * - generation
+     - 0
+   * - bank
+     - ``BANK_SELFTEST``
+   * - fire period
+     - F, the admission period
+   * - N, decimation code
+     - 256, 1 (by 2), so M = 128
+   * - P, D
+     - 1, 0, so B = 2 blocks
+   * - t0, L
+     - 0, 512
+   * - beam b origin
+     - x = 0, z = 0
+   * - beam b ``sin_theta``
+     - -27,449, -9,150, 9,150 and 27,449 for b = 0 to 3
+   * - beam b ``cos_theta``
+     - 1,048,217, 1,048,536, 1,048,536 and 1,048,217 for b = 0 to 3
+
+The beams are steered by -1.5, -0.5, 0.5 and 1.5 degrees (s1.20, rounded to nearest).
+
+The units take the bank values of a ``BANK_SELFTEST`` line from built-in constants:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Built-in constant
+     - Unit
+   * - element c
+     - x = 48 (2 (c mod 16) - 15), z = 0 (1/16 sample), a 6-sample pitch
+     - delay generator
+   * - ``START_DEPTH``
+     - 32 (16 samples)
+     - delay generator
+   * - weights
+     - every channel-beam of a live element active with weight 0x8000
+     - aperture
+   * - spectra
+     - one-partition unit spectrum, H_0[k] = 2^14
+     - spectral filter
+   * - gain, ``NCO_STEP``, ``OUTPUT_SHIFT``
+     - every gain entry 0x1000, 0, 8
+     - back end
+
+Every group of 16 channels sits on the same 16 positions, centred on x = 0. Channels
+c and c + 16 therefore have the same delays, so the test line of a 128-channel build has
+the delays, aperture and window behaviour of the 16-channel build on every channel.
+
+The ingest injects the echo in place of the lanes, so lane offsets and the live dead mask
+have no effect on the test line.
+
+Synthetic echo
+--------------
+
+The echo is injected in periods F - 16 to F + 767. In those periods ``echo_valid_i`` of
+the ingest is high and the sample of period F + k on lane c is e_c(k), signed 12 bits.
+Outside the pulse defined below the lanes 0 to 15 carry 0.
+
+Lanes 0 to 15 carry a point echo from a target at x = 1, z = 40 samples. Lane c carries the
+pulse w = (-400, 900, 1800, 900, -400) in periods F + A_c - 2 to F + A_c + 2, so e_c(A_c) =
+1800, where A_c = round(40 + sqrt((3 (2c - 15) - 1)^2 + 40^2)):
+
+.. list-table::
+   :header-rows: 1
+
+   * - c
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - A_c
+     - 101
+     - 97
+     - 92
+     - 89
+     - 86
+     - 83
+     - 81
+     - 80
+     - 80
+     - 81
+     - 82
+     - 85
+     - 88
+     - 91
+     - 95
+     - 99
+
+Lanes 16 and up carry a constant in every injected period: v = 682 when bit 1 of c is 0
+and v = 341 when it is 1, with e_c = v for even c and e_c = -v for odd c. A constant
+window is interpolated exactly (every row of the interpolator table sums to 2^14) and the
+unit weight scales it exactly, so lanes 2 j and 2 j + 1 add exactly zero to every beam sum.
+The beam sums, and with them the signature, are the same in every build, while a stuck or
+swapped bit on any lane from 16 up still changes them.
+
+Signature
+---------
+
+The packer forms the beats of the test line exactly as for a packet, in the same order,
+with two fields fixed, and passes each beat to the self-test instead of the FIFO:
+
+* header beat 0: line index 0, generation 0, M = 128, decimation code 1, beam count field
+  3 and a dropped count of 0;
+* header beat 1: 0 in the fire-period field (bits 31:0), N = 256, D = 0, P = 1;
+* 256 payload beats, two per output sample as in the packet format;
+* the trailer, with the status of the line (0 on a good chip).
+
+The signature is the CRC-32 of the IEEE 802.3 polynomial, reflected, with initial value
+0xFFFFFFFF and final complement, over the 259 beats in that order, each beat as eight bytes
+with the least significant byte first. This is the CRC of the bank image applied to the
+beats as 64-bit little-endian words. Nothing else enters it: no beat of another line, no
+``TUSER`` or ``TLAST``.
+
+The dropped bit of the trailer stays 0, because the test line has no FIFO to overrun. The
+cascade partner is not used for the test line, so its trailer's cascade bits are 0.
+
+The expected value is the constant ``SELFTEST_SIGNATURE`` (``localparam logic [31:0]``) of
+the package ``lbf_selftest_sig_pkg`` in ``rtl/lbf_selftest_sig_pkg.sv``. A generator in
+``dv/`` runs the reference model on the test line defined here and writes that file. It is
+the only source of the value. The signature does not depend on ``NUM_CHANNELS``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Description
+   * - ``tb_i``
+     - in
+     - time base
+   * - ``post_en_i``
+     - in
+     - strap, sampled in the first cycle after reset
+   * - ``request_i``
+     - in
+     - one-cycle pulse for a write of 1 to ``CTRL.SELFTEST``
+   * - ``lines_idle_i``
+     - in
+     - no descriptor slot valid and no fire under evaluation
+   * - ``hold_o``
+     - out
+     - admission stopped (waiting or running)
+   * - ``admit_o``, ``desc_o``
+     - out
+     - one-cycle pulse that admits the test line, and its descriptor
+   * - ``line_done_valid_i``
+     - in
+     - the packer has finished a line
+   * - ``echo_valid_o``, ``echo_sample_o[c]``
+     - out
+     - echo injection, to the ingest
+   * - ``sig_valid_i``, ``sig_data_i``
+     - in
+     - one beat of the test line from the packer
+   * - ``status_o``, ``signature_o``
+     - out
+     - running, done, pass and fail, and the last signature
+   * - ``done_o``
+     - out
+     - one-cycle pulse when a test ends, for ``SELFTEST_DONE``
+
+Verification
+------------
+
+The unit is tested in the control testbench with a stand-in for the packer: a request
+while lines are in flight waits and refuses fires, the test line's descriptor and dead
+mask, the echo timing and values, a signature computed by the testbench from the beats it
+feeds, a beat outside the test not folded, a time-out, a request during a test, and the
+power-on request. The top-level tests with the reference-model signature are listed in
+the README.
