@@ -52,7 +52,9 @@ tests named here pass in ``make test``, and ``make formal`` runs the commit proo
      - Refusals while frozen, in self-test or without a valid bank are only counted.
        Refusals while running are counted, kept, raise an interrupt and show in the next
        header. No packet for a refused line.
-     - ``control_admission``, ``control_freeze``, ``top_freeze_firing``, ``top_early_fire``
+     - ``control_admission``, ``control_freeze``, ``control_selftest`` (fires while the test
+       waits and runs, beats outside the test line), ``top_freeze_firing``,
+       ``top_early_fire``
    * - R6
      - A 45-degree steered linear frame needs about 490 periods of first-output latency
        for some lines and about 700 for others, and no fixed latency keeps both inside the
@@ -73,7 +75,9 @@ tests named here pass in ``make test``, and ``make formal`` runs the commit proo
      - medium
      - A built-in third bank of constants, selected by the descriptor, used only after the
        slots drain.
-     - none yet: the self-test is not built
+     - ``control_selftest`` (request with lines in flight and a commit armed, generation
+       and drop records after the test, no busy shadow from the test line),
+       ``control_selftest_post`` (host writes during the power-on test)
    * - R9
      - An overrun near the end of a line left the FIFO full of the dropped line's beats,
        so the next line was lost too.
@@ -144,7 +148,9 @@ tests named here pass in ``make test``, and ``make formal`` runs the commit proo
      - medium
      - The test line uses zero offsets, an empty mask and fixed header fields, and leaves
        the real dropped count alone.
-     - none yet: the self-test is not built
+     - ``control_selftest`` (empty dead mask in the test slot with a live mask set, fixed
+       descriptor, echo per lane and period), ``packer_overrun`` (self-test lines: fixed
+       header fields, dropped count kept, no FIFO write with the FIFO full)
    * - S6
      - With short lines, a commit requested right after a swap took effect at the third
        line boundary, because the drain time after a swap was left out.

@@ -17,6 +17,9 @@ rtl/lbf_specfilt.sv
 rtl/lbf_ddc.sv
 rtl/lbf_packer.sv
 rtl/lbf_control_pkg.sv
+rtl/lbf_selftest_sig_pkg.sv
+rtl/lbf_selftest_pkg.sv
+rtl/lbf_selftest.sv
 rtl/lbf_crc32.sv
 rtl/lbf_control_crc.sv
 rtl/lbf_regs.sv

@@ -108,12 +108,19 @@ module lbf_cfgbank
   logic [1:0] req_sel;
   logic req_err;
 
+  // A start depth below the minimum, or written only in part, is refused.
+  logic depth_err;
+
+  assign depth_err = shadow_write_i &&
+      shadow_word_i == SHADOW_WORD_W'(BREG_OFS) + SHADOW_WORD_W'(BREG_START_DEPTH) &&
+      (shadow_strb_i[1:0] != 2'b11 || shadow_wdata_i[DEPTH_W-1:0] < DEPTH_W'(START_DEPTH_MIN));
+
   // A spectrum row holds one bin of one lane for the four partitions.
   assign req_table = decode_table(shadow_word_i);
   assign req_row = req_table == TABLE_SPEC ? ROW_INDEX_W'(shadow_word_i[BIN_W:0]) :
       shadow_word_i[ROW_INDEX_W+1:2];
   assign req_sel = req_table == TABLE_SPEC ? shadow_word_i[BIN_W+2:BIN_W+1] : shadow_word_i[1:0];
-  assign req_err = req_table == TABLE_NONE || shadow_busy;
+  assign req_err = req_table == TABLE_NONE || shadow_busy || depth_err;
 
   // ENTRY INSIDE A REGISTER TABLE
   logic [ENTRY_W-1:0] req_base;

@@ -50,7 +50,14 @@ module lbf_control
     input logic fe_status_valid_i,
     input logic [SLOT_W-1:0] fe_status_slot_i,
     input lbf_line_status_t fe_status_i,
-    output logic irq_o
+    output logic irq_o,
+
+    // self-test
+    input logic post_en_i,
+    output logic echo_valid_o,
+    output logic signed [SAMPLE_W-1:0] echo_sample_o[NUM_CHANNELS],
+    input logic sig_valid_i,
+    input logic [AXIS_W-1:0] sig_data_i
 );
 
   // The protection attributes are not checked.
@@ -101,6 +108,14 @@ module lbf_control
   lbf_bank_regs_t bank_regs[NUM_BANKS];
   logic [NUM_CHANNELS-1:0] live_dead_mask;
 
+  logic selftest_req;
+  logic selftest_hold;
+  logic selftest_admit;
+  lbf_desc_t selftest_desc;
+  lbf_selftest_pkg::lbf_selftest_status_t selftest_status;
+  logic [31:0] selftest_signature;
+  logic selftest_done;
+
   // REGISTERS
   lbf_regs #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -126,6 +141,7 @@ module lbf_control
       .shadow_rdata_i     (shadow_rdata),
       .freeze_req_o       (freeze_req),
       .commit_req_o       (commit_req),
+      .selftest_req_o     (selftest_req),
       .test_pattern_en_o  (test_pattern_en_o),
       .crc_expected_o     (crc_expected),
       .lane_offset_o      (lane_offset_o),
@@ -152,6 +168,9 @@ module lbf_control
       .strobe_error_i     (strobe_error_i),
       .ramp_fail_i        (ramp_fail_i),
       .ramp_errors_i      (ramp_errors_i),
+      .selftest_status_i   (selftest_status),
+      .selftest_signature_i(selftest_signature),
+      .selftest_done_i     (selftest_done),
       .irq_o              (irq_o)
   );
 
@@ -241,7 +260,33 @@ module lbf_control
       .last_drop_o      (last_drop),
       .frozen_o         (frozen),
       .freezing_o       (freezing),
-      .frozen_event_o   (frozen_event)
+      .frozen_event_o   (frozen_event),
+      .selftest_hold_i  (selftest_hold),
+      .selftest_admit_i (selftest_admit),
+      .selftest_desc_i  (selftest_desc)
+  );
+
+  // SELF-TEST
+  lbf_selftest #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_selftest (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tb_i             (tb_i),
+      .post_en_i        (post_en_i),
+      .request_i        (selftest_req),
+      .lines_idle_i     (slots_empty && !eval_busy),
+      .hold_o           (selftest_hold),
+      .admit_o          (selftest_admit),
+      .desc_o           (selftest_desc),
+      .line_done_valid_i(line_done_valid_i),
+      .echo_valid_o     (echo_valid_o),
+      .echo_sample_o    (echo_sample_o),
+      .sig_valid_i      (sig_valid_i),
+      .sig_data_i       (sig_data_i),
+      .status_o         (selftest_status),
+      .signature_o      (selftest_signature),
+      .done_o           (selftest_done)
   );
 
   assign refuse_drop_o = refuse_drop;

@@ -22,6 +22,8 @@ package lbf_control_pkg;
   localparam logic [REG_WORD_W-1:0] REG_MASKED_TAPS = 14'h00F;
   localparam logic [REG_WORD_W-1:0] REG_TRACKING_FAULTS = 14'h010;
   localparam logic [REG_WORD_W-1:0] REG_CASCADE = 14'h011;
+  localparam logic [REG_WORD_W-1:0] REG_SELFTEST_STATUS = 14'h016;
+  localparam logic [REG_WORD_W-1:0] REG_SELFTEST_SIGNATURE = 14'h017;
   localparam logic [REG_WORD_W-1:0] REG_DEAD_MASK = 14'h020;  // first of NUM_CHANNELS / 32
   localparam logic [REG_WORD_W-1:0] REG_LANE_OFFSET = 14'h040;  // first of NUM_CHANNELS
   localparam logic [REG_WORD_W-1:0] REG_RAMP_FAIL = 14'h0C0;  // first of NUM_CHANNELS / 32
@@ -32,6 +34,7 @@ package lbf_control_pkg;
   // REGISTER FIELDS
   localparam int unsigned CTRL_FREEZE = 0;
   localparam int unsigned CTRL_COMMIT = 1;
+  localparam int unsigned CTRL_SELFTEST = 2;
   localparam int unsigned CTRL_TEST_PATTERN = 3;
 
   localparam int unsigned STATUS_STROBE_ERR = 6;
@@ -49,6 +52,8 @@ package lbf_control_pkg;
 
   // INTERRUPTS
   typedef struct packed {
+    logic selftest_done;
+    logic cascade;
     logic tracking_fault;
     logic ramp_fail;
     logic strobe_err;
@@ -67,6 +72,7 @@ package lbf_control_pkg;
   localparam int unsigned ROW_INDEX_W = 10;
   localparam int unsigned SCAN_ROWS = SCAN_ENTRIES * SCAN_WORDS / ROW_WORDS;
   localparam int unsigned SCAN_ROWS_PER_ENTRY = SCAN_WORDS / ROW_WORDS;
+  localparam int unsigned BREG_START_DEPTH = 1;  // bank-register word of START_DEPTH
 
   typedef enum logic [2:0] {
     TABLE_SCAN = 3'd0,

@@ -20,6 +20,7 @@ package lbf_delaygen_pkg;
 
   // SELF-TEST BANK
   localparam int signed SELFTEST_PITCH = 96;  // element pitch, 1/16 sample
+  localparam int unsigned SELFTEST_GROUP_W = 4;  // 16 channels share the positions
   localparam logic [DEPTH_W-1:0] SELFTEST_DEPTH = DEPTH_W'(32);
 
   // TRACKER STATE

@@ -62,7 +62,8 @@ module lbf_dg_init
 
   always_comb begin
     if (bank_i == BANK_SELFTEST) begin
-      element.x = POS_W'(SELFTEST_PITCH / 2 * (2 * int'(channel) - int'(NUM_CHANNELS) + 1));
+      element.x = POS_W'(SELFTEST_PITCH / 2 * (2 * int'(SELFTEST_GROUP_W'(channel)) -
+                                               (2 ** SELFTEST_GROUP_W - 1)));
       element.z = '0;
     end else begin
       element = elem_i[bank_i[0]][channel];

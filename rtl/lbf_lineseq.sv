@@ -50,7 +50,12 @@ module lbf_lineseq
     output logic [LINE_INDEX_W-1:0] last_drop_o,
     output logic frozen_o,
     output logic freezing_o,
-    output logic frozen_event_o
+    output logic frozen_event_o,
+
+    // self-test
+    input logic selftest_hold_i,
+    input logic selftest_admit_i,
+    input lbf_desc_t selftest_desc_i
 );
 
   localparam int unsigned PENDING_W = 4;
@@ -64,7 +69,7 @@ module lbf_lineseq
   logic eval_busy;
   logic drained;
 
-  assign running   = freeze_q == FREEZE_RUN && !freeze_req_i;
+  assign running   = freeze_q == FREEZE_RUN && !freeze_req_i && !selftest_hold_i;
   assign eval_busy = eval_q != '0;
   assign drained   = slot_valid_q == '0 && !eval_busy && packer_idle_i;
 
@@ -237,6 +242,11 @@ module lbf_lineseq
   assign admit = decide && rules_ok_q && any_free;
   assign late_drop = decide && !admit;
 
+  // The test line takes a slot without evaluation and leaves the previous-line values alone.
+  logic test_admit;
+
+  assign test_admit = selftest_admit_i && any_free;
+
   lbf_desc_t desc_q[NUM_SLOTS];
   logic [NUM_CHANNELS-1:0] dead_mask_q[NUM_SLOTS];
   lbf_line_status_t status_q[NUM_SLOTS];
@@ -253,9 +263,13 @@ module lbf_lineseq
       prev_fe_end_q <= '0;
       prev_be_span_q <= '0;
     end else begin
-      admit_valid_q <= admit;
+      admit_valid_q <= admit || test_admit;
       if (line_done_valid_i) begin
         slot_valid_q[line_done_slot_i] <= 1'b0;
+      end
+      if (test_admit) begin
+        slot_valid_q[free_slot] <= 1'b1;
+        admit_slot_q <= free_slot;
       end
       if (admit) begin
         slot_valid_q[free_slot] <= 1'b1;
@@ -273,8 +287,10 @@ module lbf_lineseq
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : gen_slot
     logic take;
+    logic test_take;
 
     assign take = admit && free_slot == SLOT_W'(s);
+    assign test_take = test_admit && free_slot == SLOT_W'(s);
 
     always_ff @(posedge clk_i) begin
       if (take) begin
@@ -287,13 +303,16 @@ module lbf_lineseq
             line_index: line_q
         };
         dead_mask_q[s] <= live_dead_mask_i;
+      end else if (test_take) begin
+        desc_q[s] <= selftest_desc_i;
+        dead_mask_q[s] <= '0;
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         status_q[s] <= '0;
-      end else if (take) begin
+      end else if (take || test_take) begin
         status_q[s] <= '0;
       end else if (fe_status_valid_i && fe_status_slot_i == SLOT_W'(s)) begin
         status_q[s] <= fe_status_i;
@@ -304,7 +323,7 @@ module lbf_lineseq
   always_comb begin
     bank_in_use_o = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      if (slot_valid_q[s]) begin
+      if (slot_valid_q[s] && desc_q[s].bank != BANK_SELFTEST) begin
         bank_in_use_o[desc_q[s].bank==BANK_1] = 1'b1;
       end
     end
@@ -357,6 +376,7 @@ module lbf_lineseq
   `LBF_ASSERT(scan_from_latched_bank, scan_req_o |-> scan_bank_o == bank_q)
   `LBF_ASSERT(no_admit_when_frozen, admit |-> freeze_q != FREEZE_DONE)
   `LBF_ASSERT(pending_bounded, pending_q != '1)
+  `LBF_ASSERT(test_line_alone, selftest_admit_i |-> slot_valid_q == '0 && !eval_busy && !admit)
   `LBF_ASSERT(eval_runs_through, (eval_q == EVAL_W'(1)) |=> eval_q == EVAL_W'(2))
   `LBF_ASSERT(generation_matches_bank, eval_busy |-> generation_q[0] == bank_q)
   `LBF_ASSERT_KNOWN(slot_valid_known, slot_valid_o)

@@ -19,7 +19,9 @@ module lbf_packer
     output logic m_axis_tvalid_o,
     input logic m_axis_tready_i,
     output logic m_axis_tlast_o,
-    output logic m_axis_tuser_o
+    output logic m_axis_tuser_o,
+    output logic sig_valid_o,
+    output logic [AXIS_W-1:0] sig_data_o
 );
 
   `include "lbf_assert.svh"
@@ -104,8 +106,16 @@ module lbf_packer
     else if (pend_q.trailer) beat = BEAT_TRAILER;
   end
 
-  assign overrun = (beat != BEAT_NONE) && fifo_full;
-  assign fifo_we = (beat != BEAT_NONE) && !fifo_full;
+  // The beats of a self-test line go to the signature and never to the FIFO.
+  logic test_line;
+  logic beat_taken;
+
+  assign test_line = desc.bank == BANK_SELFTEST;
+  assign overrun = (beat != BEAT_NONE) && fifo_full && !test_line;
+  assign beat_taken = (beat != BEAT_NONE) && (!fifo_full || test_line);
+  assign fifo_we = beat_taken && !test_line;
+  assign sig_valid_o = beat_taken && test_line;
+  assign sig_data_o = fifo_wdata[AXIS_W-1:0];
 
   // The header was offered once more of the line's beats were written than the FIFO holds.
   // The count saturates, because a long line writes more beats than the pointers can span.
@@ -122,7 +132,7 @@ module lbf_packer
 
   // BEAT FORMATS
   assign header0 = {
-    drop_count_q,
+    test_line ? '0 : drop_count_q,
     5'd0,
     3'(NUM_BEAMS - 1),
     desc.entry.decimation,
@@ -135,7 +145,7 @@ module lbf_packer
     3'(desc.entry.partitions_m1) + 3'd1,
     desc.entry.discard,
     desc.entry.num_samples,
-    desc.fire_period
+    test_line ? '0 : desc.fire_period
   };
   assign trailer = {
     32'd0,
@@ -189,15 +199,17 @@ module lbf_packer
         count_sum = count_sum + (COUNT_W + 2)'(reported_q) + 1'b1;
         if (last_seen_q) done_d = 1'b1;
       end
-    end else if (fifo_we) begin
+    end else if (beat_taken) begin
       if (written_q != '1) written_d = written_q + 1'b1;
       unique case (beat)
         BEAT_HDR0: begin
           pend_d.hdr0 = 1'b0;
           line_start_d = wptr;
           written_d = PTR_W'(1);
-          reported_d = drop_count_q;
-          count_sum = (COUNT_W + 2)'(refuse_drop_i);
+          if (!test_line) begin
+            reported_d = drop_count_q;
+            count_sum  = (COUNT_W + 2)'(refuse_drop_i);
+          end
         end
         BEAT_HDR1: pend_d.hdr1 = 1'b0;
         BEAT_PAY0: pend_d.pay0 = 1'b0;
@@ -327,6 +339,7 @@ module lbf_packer
   `LBF_ASSERT(a_sample_in_line, iq_valid_i && !iq_tag_i.first |-> line_open_q)
   `LBF_ASSERT(a_same_slot, iq_valid_i && !iq_tag_i.first |-> iq_tag_i.slot == slot_q)
   `LBF_ASSERT(a_done_once, done_q |=> !done_q)
+  `LBF_ASSERT(a_test_line_whole, test_line && line_open_q |-> state_q == LINE_NORMAL)
   `LBF_ASSERT_KNOWN(a_done_known, line_done_valid_o)
 
   // COVER POINTS

@@ -34,6 +34,7 @@ module lbf_regs
     // control
     output logic freeze_req_o,
     output logic commit_req_o,
+    output logic selftest_req_o,
     output logic test_pattern_en_o,
     output logic [31:0] crc_expected_o,
     output logic signed [SAMPLE_W-1:0] lane_offset_o[NUM_CHANNELS],
@@ -64,6 +65,9 @@ module lbf_regs
     input logic strobe_error_i,
     input logic [NUM_CHANNELS-1:0] ramp_fail_i,
     input logic [15:0] ramp_errors_i[NUM_CHANNELS],
+    input logic [3:0] selftest_status_i,
+    input logic [31:0] selftest_signature_i,
+    input logic selftest_done_i,
 
     output logic irq_o
 );
@@ -103,6 +107,7 @@ module lbf_regs
   logic freeze_q;
   logic test_pattern_q;
   logic commit_req_q;
+  logic selftest_req_q;
   logic strobe_err_q;
   logic [31:0] crc_expected_q;
   lbf_irq_t irq_raw_q;
@@ -204,6 +209,14 @@ module lbf_regs
       REG_MASKED_TAPS: reg_rdata = masked_taps_q;
       REG_TRACKING_FAULTS: reg_rdata = tracking_faults_q;
       REG_CASCADE: reg_rdata = '0;
+      REG_SELFTEST_STATUS: begin
+        reg_rdata = 32'(selftest_status_i);
+        reg_writable = 1'b0;
+      end
+      REG_SELFTEST_SIGNATURE: begin
+        reg_rdata = selftest_signature_i;
+        reg_writable = 1'b0;
+      end
       default: begin
         if (is_mask) begin
           reg_rdata = dead_mask_padded[32*mask_index+:32];
@@ -279,12 +292,14 @@ module lbf_regs
       freeze_q <= 1'b0;
       test_pattern_q <= 1'b0;
       commit_req_q <= 1'b0;
+      selftest_req_q <= 1'b0;
       crc_expected_q <= '0;
       irq_enable_q <= '0;
       dead_mask_q <= '0;
       lane_offset_q <= '{default: '0};
     end else begin
       commit_req_q <= reg_write && word == REG_CTRL && pstrb_i[0] && pwdata_i[CTRL_COMMIT];
+      selftest_req_q <= reg_write && word == REG_CTRL && pstrb_i[0] && pwdata_i[CTRL_SELFTEST];
       if (reg_write) begin
         if (word == REG_CTRL && pstrb_i[0]) begin
           freeze_q <= pwdata_i[CTRL_FREEZE];
@@ -313,6 +328,7 @@ module lbf_regs
 
   assign freeze_req_o = freeze_q;
   assign commit_req_o = commit_req_q;
+  assign selftest_req_o = selftest_req_q;
   assign test_pattern_en_o = test_pattern_q;
   assign crc_expected_o = crc_expected_q;
   assign lane_offset_o = lane_offset_q;
@@ -361,6 +377,8 @@ module lbf_regs
   logic strobe_err_clear;
 
   assign irq_set = '{
+          selftest_done: selftest_done_i,
+          cascade: 1'b0,
           tracking_fault: fault_event,
           ramp_fail: |(ramp_fail_i & ~ramp_fail_q),
           strobe_err: strobe_error_i,

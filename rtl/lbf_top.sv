@@ -146,6 +146,8 @@ module lbf_top
   logic [SLOT_W-1:0] line_done_slot;
   logic overrun_drop;
   logic packer_idle;
+  logic sig_valid;
+  logic [AXIS_W-1:0] sig_data;
 
   // CONTROL
   lbf_control #(
@@ -194,14 +196,15 @@ module lbf_top
       .fe_status_valid_i(fe_status_valid),
       .fe_status_slot_i (fe_status_slot),
       .fe_status_i      (fe_status),
-      .irq_o            (irq_o)
+      .irq_o            (irq_o),
+      .post_en_i        (post_en_i),
+      .echo_valid_o     (echo_valid),
+      .echo_sample_o    (echo_sample),
+      .sig_valid_i      (sig_valid),
+      .sig_data_i       (sig_data)
   );
 
   // FRONT END
-  // The self-test echo source is not built yet, so the injection point is held idle.
-  assign echo_valid  = 1'b0;
-  assign echo_sample = '{default: '0};
-
   lbf_ingest #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_ingest (
@@ -438,7 +441,9 @@ module lbf_top
       .m_axis_tvalid_o  (m_axis_tvalid_o),
       .m_axis_tready_i  (m_axis_tready_i),
       .m_axis_tlast_o   (m_axis_tlast_o),
-      .m_axis_tuser_o   (m_axis_tuser_o)
+      .m_axis_tuser_o   (m_axis_tuser_o),
+      .sig_valid_o      (sig_valid),
+      .sig_data_o       (sig_data)
   );
 
 endmodule

@@ -275,12 +275,23 @@ every admission.
    * - ``control_random``
      - random legal and illegal entries fired near the rule thresholds against a
        reference of the admission rules, with good and bad commits in between
+   * - ``control_start_depth``
+     - start-depth writes below the minimum, with every partial strobe and at the
+       minimum, a refused write during a check that does not abort it
+   * - ``control_selftest``, ``control_selftest_128``
+     - a self-test request with two lines in flight and a commit armed, fires refused
+       while it waits and runs, the test descriptor and empty dead mask, the echo on every
+       lane and period, the signature against a byte-wise model, a forged pass, beats
+       outside the test, a second request, the time-out and a reset in mid-test
+   * - ``control_selftest_post``
+     - the power-on request, a fire and shadow writes during it
 
 ``dv/unit/control/formal/control.sby`` proves by k-induction, at 8 channels and with the
 RAM contents left free, that the scan entry is always read from the active bank during an
 evaluation, that the active bank follows the generation parity, that every valid slot's
 bank matches its generation, that a valid descriptor never changes, that no swap happens
 during an evaluation and that a shadow access never targets a bank with lines in flight.
-It runs from its own folder with ``sby -f control.sby`` and takes under a minute. The
+It runs from its own folder with ``sby -f control.sby``. With the self-test unit in the
+block it took 11 minutes of wall time (2 minutes of process time) on a loaded machine. The
 same properties are concurrent assertions in the simulations. The proof does not cover
 the CRC value or the arming time, which the simulations check.

@@ -28,11 +28,12 @@ A test starts when a request is taken, and goes through these steps.
    * - wait
      - ``SELFTEST_STATUS.RUNNING`` is set and done, pass and fail are cleared. Admission
        stops: every fire from now on is refused for reason 1 and counted in
-       ``FIRE_REFUSED``. Lines already admitted, and a fire under evaluation, run on.
+       ``FIRE_REFUSED``. Lines already admitted, and a fire under evaluation, run on. The
+       CRC register is set to 0xFFFFFFFF.
      - no descriptor slot is valid, no fire is under evaluation and the time base is
        locked, in a phase-1 cycle
    * - lead-in
-     - The echo is injected for 16 periods. The CRC register is set to 0xFFFFFFFF.
+     - The echo is injected for 16 periods.
      - the tick cycle of the 17th period, which is period F
    * - line
      - In the tick cycle of period F the test line is admitted with fire period F. The echo
@@ -47,7 +48,7 @@ A test starts when a request is taken, and goes through these steps.
 
 A test line that is not done 4,096 periods after F ends the test with fail. The signature
 register then holds the complemented CRC of the beats folded so far. A good chip finishes
-the test line about 1,300 periods after F.
+the test line about 1,500 periods after F.
 
 Requests
 --------
@@ -289,5 +290,5 @@ The unit is tested in the control testbench with a stand-in for the packer: a re
 while lines are in flight waits and refuses fires, the test line's descriptor and dead
 mask, the echo timing and values, a signature computed by the testbench from the beats it
 feeds, a beat outside the test not folded, a time-out, a request during a test, and the
-power-on request. The top-level tests with the reference-model signature are listed in
-the README.
+power-on request. The packer test sends test lines into a full FIFO with dropped fires.
+The top-level tests run the whole design against the reference-model signature.

@@ -23,6 +23,8 @@ module lbf_control_tb;
   localparam logic [17:0] A_MASKED_TAPS = 18'h03C;
   localparam logic [17:0] A_TRACKING_FAULTS = 18'h040;
   localparam logic [17:0] A_CASCADE_LATENCY = 18'h044;
+  localparam logic [17:0] A_SELFTEST_STATUS = 18'h058;
+  localparam logic [17:0] A_SELFTEST_SIGNATURE = 18'h05C;
   localparam logic [17:0] A_DEAD_MASK = 18'h080;
   localparam logic [17:0] A_LANE_OFFSET = 18'h100;
   localparam logic [17:0] A_RAMP_FAIL = 18'h300;
@@ -51,6 +53,8 @@ module lbf_control_tb;
   localparam int I_STROBE = 6;
   localparam int I_RAMP = 7;
   localparam int I_TRACKING = 8;
+  localparam int I_SELFTEST = 10;
+  localparam logic [31:0] IRQ_ALL = 32'h7FF;
 
   localparam int ARM_DELAY = 1321 + NUM_CHANNELS / 4;  // commit request to armed, cycles
   localparam int MODEL_TAIL = 586;  // last block slot to packer done, periods
@@ -127,6 +131,11 @@ module lbf_control_tb;
   logic [SLOT_W-1:0] fe_status_slot;
   lbf_line_status_t fe_status;
   logic irq;
+  logic post_en;
+  logic echo_valid;
+  logic signed [SAMPLE_W-1:0] echo_sample[NUM_CHANNELS];
+  logic sig_valid;
+  logic [AXIS_W-1:0] sig_data;
 
   lbf_control #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -174,7 +183,12 @@ module lbf_control_tb;
       .fe_status_valid_i(fe_status_valid),
       .fe_status_slot_i (fe_status_slot),
       .fe_status_i      (fe_status),
-      .irq_o            (irq)
+      .irq_o            (irq),
+      .post_en_i        (post_en),
+      .echo_valid_o     (echo_valid),
+      .echo_sample_o    (echo_sample),
+      .sig_valid_i      (sig_valid),
+      .sig_data_i       (sig_data)
   );
 
   // CHECKS
@@ -237,6 +251,7 @@ module lbf_control_tb;
                  16'($urandom));
     end
     images[index]['h1100] = 32'(num_lines);
+    images[index]['h1101][11:0] = 12'($urandom_range(32, 4095));
   endfunction
 
   function automatic int blocks_of(int n, int d);
@@ -409,6 +424,10 @@ module lbf_control_tb;
     int base;
     logic [31:0] w0;
     logic [31:0] w1;
+    if (d.bank == BANK_SELFTEST) begin
+      check_test_desc(d, slot);
+      return;
+    end
     if (!gen_image.exists(int'(d.generation))) begin
       fail($sformatf("line %0d admitted with unknown generation %0d", d.line_index, d.generation));
       return;
@@ -536,7 +555,7 @@ module lbf_control_tb;
     logic [31:0] status;
     int start;
     load_shadow(index);
-    wr(A_IRQ_ENABLE, 32'h1FF);
+    wr(A_IRQ_ENABLE, IRQ_ALL);
     start = int'(cycle);
     commit_and_check(crc_of(index), status);
     if (!status[S_VALID] || status[S_ARMED]) fail("idle commit did not swap at once");
@@ -544,7 +563,7 @@ module lbf_control_tb;
     model_swap();
     expect_reg("GENERATION", A_GENERATION, 32'(model_generation));
     expect_reg("CRC_COMPUTED", A_CRC_COMPUTED, crc_of(index));
-    wr(A_IRQ_RAW, 32'h1FF);
+    wr(A_IRQ_RAW, IRQ_ALL);
   endtask
 
   // RESET
@@ -567,6 +586,9 @@ module lbf_control_tb;
     fe_status_valid = 1'b0;
     fe_status_slot = '0;
     fe_status = '0;
+    post_en = 1'b0;
+    sig_valid = 1'b0;
+    sig_data = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) ramp_errors[c] = 16'(c * 3 + 1);
   endtask
 
@@ -582,6 +604,7 @@ module lbf_control_tb;
     freeze_model = 1'b0;
   endtask
 
+  `include "lbf_selftest_tests.svh"
   `include "lbf_control_tests.svh"
 
   // MAIN
@@ -613,6 +636,9 @@ module lbf_control_tb;
       "latency": test_latency();
       "zlib": test_zlib();
       "random": test_random();
+      "selftest": test_selftest();
+      "selftest_post": test_selftest_post();
+      "start_depth": test_start_depth();
       default: $fatal(1, "unknown test %s", test);
     endcase
     wait_cycles(10);

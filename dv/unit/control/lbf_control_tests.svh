@@ -119,6 +119,8 @@ task automatic test_apb();
   expect_reg("MASKED_TAPS", A_MASKED_TAPS, 0);
   expect_reg("TRACKING_FAULTS", A_TRACKING_FAULTS, 0);
   expect_reg("CASCADE_LATENCY", A_CASCADE_LATENCY, 0);
+  expect_reg("SELFTEST_STATUS", A_SELFTEST_STATUS, 0);
+  expect_reg("SELFTEST_SIGNATURE", A_SELFTEST_SIGNATURE, 0);
   expect_reg("DEAD_MASK", A_DEAD_MASK, 0);
   for (int c = 0; c < NUM_CHANNELS; c++) begin
     expect_reg("LANE_OFFSET", A_LANE_OFFSET + 18'(4 * c), 0);
@@ -131,10 +133,15 @@ task automatic test_apb();
   wr(A_CRC_EXPECTED, 32'hAABB_CCDD, 4'b0101);
   expect_reg("CRC_EXPECTED byte strobes", A_CRC_EXPECTED, 32'h12BB_56DD);
   wr(A_IRQ_ENABLE, 32'hFFFF_FFFF);
-  expect_reg("IRQ_ENABLE", A_IRQ_ENABLE, 32'h1FF);
+  expect_reg("IRQ_ENABLE", A_IRQ_ENABLE, IRQ_ALL);
   wr(A_IRQ_ENABLE, 0);
   wr(A_CTRL, 32'(1 << TEST_PATTERN | 1 << SELFTEST));
   expect_reg("CTRL", A_CTRL, 32'(1 << TEST_PATTERN));
+  expect_reg("SELFTEST_STATUS", A_SELFTEST_STATUS, 32'(1 << ST_RUNNING));
+  wait_selftest_done();
+  wr(A_IRQ_RAW, 32'(1 << I_SELFTEST));
+  wr_err(A_SELFTEST_STATUS, 1);
+  wr_err(A_SELFTEST_SIGNATURE, 1);
   if (test_pattern_en !== 1'b1) fail("test pattern enable");
   wr(A_CTRL, 0);
   if (test_pattern_en !== 1'b0) fail("test pattern disable");
@@ -685,7 +692,7 @@ task automatic swap_race_once(input int offset, input bit carrier);
   rd(A_GENERATION, generation);
   check32("GENERATION after the race", generation, 32'(old_generation + 1));
   model_swap();
-  wr(A_IRQ_RAW, 32'h1FF);
+  wr(A_IRQ_RAW, IRQ_ALL);
 endtask
 
 task automatic abort_race_once(input int mode);
@@ -707,7 +714,7 @@ task automatic abort_race_once(input int mode);
   commit_and_check(crc_of(shadow_index), status);
   if (!status[S_ARMED]) fail("race commit not armed");
   wait_period_at_least(next_fire_period() - 20);
-  wr(A_IRQ_RAW, 32'h1FF);
+  wr(A_IRQ_RAW, IRQ_ALL);
 
   word = 'h1400 + mode;
   if (mode == 3) begin
@@ -834,7 +841,7 @@ task automatic test_zlib();
   for (int word = 0; word < IMAGE_WORDS; word++) images[2][word] = image[word];
   check32("testbench CRC model against zlib", crc_of(2), zlib_crc[0]);
   load_shadow(2);
-  wr(A_IRQ_ENABLE, 32'h1FF);
+  wr(A_IRQ_ENABLE, IRQ_ALL);
   commit_and_check(zlib_crc[0], status);
   if (!status[S_VALID]) fail("zlib image not committed");
   expect_reg("CRC_COMPUTED", A_CRC_COMPUTED, zlib_crc[0]);
@@ -897,7 +904,7 @@ task automatic random_commit();
   commit_and_check(good ? crc_of(shadow_index) : ~crc_of(shadow_index), status);
   if (good != (status[S_ARMED] || status[S_ACTIVE] != model_active[0])) fail("commit outcome");
   if (good) model_swap();
-  wr(A_IRQ_RAW, 32'h1FF);
+  wr(A_IRQ_RAW, IRQ_ALL);
 endtask
 
 task automatic test_random();

@@ -27,6 +27,8 @@ def main():
         value = rng.getrandbits(32)
         if 0x1080 <= word < 0x1100:
             value &= 0xFFFF
+        if word == 0x1101:
+            value = (value & ~0xFFF) | rng.randint(32, 0xFFF)
         image[word] = value
 
     stream = b"".join(struct.pack("<I", image[w]) for w in range(IMAGE_WORDS)

@@ -265,11 +265,18 @@ module tb_ingest #(
   logic [ADC_W-1:0] ramp_code[NUM_CHANNELS];
   logic [NUM_CHANNELS-1:0] ramp_fault_lanes;  // lanes that break the ramp now and then
   logic [NUM_CHANNELS-1:0] ramp_stuck_lanes;  // lanes that never count
+  logic [NUM_CHANNELS-1:0] ramp_skip_lanes;  // lanes that skip a code now and then
+  logic [NUM_CHANNELS-1:0] ramp_repeat_lanes;  // lanes that repeat a code now and then
 
   task automatic next_codes();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (ramp_mode) begin
         ramp_code[c] = ramp_code[c] + 1'b1;
+        if (ramp_skip_lanes[c] && $urandom % 40 == 0) begin
+          ramp_code[c] = ramp_code[c] + 1'b1;
+        end else if (ramp_repeat_lanes[c] && $urandom % 40 == 0) begin
+          ramp_code[c] = ramp_code[c] - 1'b1;
+        end
         if (ramp_stuck_lanes[c]) begin
           adc_data[c] <= '0;
         end else if (ramp_fault_lanes[c] && $urandom % 50 == 0) begin
@@ -340,6 +347,8 @@ module tb_ingest #(
     ramp_mode = 1'b0;
     ramp_fault_lanes = '0;
     ramp_stuck_lanes = '0;
+    ramp_skip_lanes = '0;
+    ramp_repeat_lanes = '0;
     adc_valid = 1'b0;
     adc_data = '{default: '0};
     lane_offset = '{default: '0};
@@ -392,6 +401,28 @@ module tb_ingest #(
       fail("the stuck lane's count did not saturate");
     end
     ramp_stuck_lanes = '0;
+
+    // Skipped and repeated codes, enable edges in both phases, reset in mid-check
+    ramp_skip_lanes = NUM_CHANNELS'(16'h0012);
+    ramp_repeat_lanes = NUM_CHANNELS'(16'h0300);
+    for (int edge_phase = 0; edge_phase < 4; edge_phase++) begin
+      run_cycles(300 + edge_phase);
+      test_pattern_en <= 1'b0;
+      run_cycles(2 + edge_phase % 2);
+      test_pattern_en <= 1'b1;
+    end
+    run_cycles(400);
+    if (ramp_fail[1] != 1'b1 || ramp_fail[8] != 1'b1 || ramp_fail[0] != 1'b0) begin
+      fail("skip or repeat not reported on its lane alone");
+    end
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    if (ramp_fail != '0 || ramp_errors[1] != 0) fail("reset did not clear the checker");
+    run_cycles(800);
+    ramp_skip_lanes = '0;
+    ramp_repeat_lanes = '0;
+    test_pattern_en <= 1'b0;
 
     // Reset in mid traffic, then a strobe in the first cycle after it
     ramp_mode = 1'b0;

@@ -12,7 +12,7 @@ MASK64 = (1 << 64) - 1
 class Line:
     def __init__(self, fields):
         (self.slot, self.index, self.generation, self.n, self.dec, self.pm1, self.discard,
-         self.fire, self.masked, self.trk, self.cascade, self.number) = fields
+         self.fire, self.masked, self.trk, self.cascade, self.number, self.test) = fields
         self.m = self.n >> self.dec
         self.samples = []
 
@@ -42,6 +42,7 @@ class Model:
         self.done = False
         self.done_slot = 0
         self.overrun = False
+        self.sig = None
 
     def outputs(self):
         idle = not self.open and not self.fifo and not self.bus_valid
@@ -52,11 +53,13 @@ class Model:
     def word(self, beat, lines):
         line = lines[self.slot]
         if beat == "hdr0":
+            dropped = 0 if line.test else self.drop_count
             data = (line.index | line.generation << 8 | line.m << 24 | line.dec << 38
-                    | 3 << 40 | self.drop_count << 48)
+                    | 3 << 40 | dropped << 48)
             return data | 1 << 65
         if beat == "hdr1":
-            return (line.fire | line.n << 32 | line.discard << 46 | (line.pm1 + 1) << 55)
+            fire = 0 if line.test else line.fire
+            return (fire | line.n << 32 | line.discard << 46 | (line.pm1 + 1) << 55)
         if beat == "pay0":
             return self.sample & MASK64
         if beat == "pay1":
@@ -69,8 +72,10 @@ class Model:
     def step(self, inp, lines):
         beat = "dropped" if self.dropped_pend else (self.pend[0] if self.pend else None)
         full = len(self.fifo) == FIFO_DEPTH
-        overrun = beat is not None and full
-        write = beat is not None and not full
+        test = lines[self.slot].test if self.slot in lines else 0
+        overrun = beat is not None and full and not test
+        write = beat is not None and (not full or test)
+        self.sig = None
         read = bool(self.fifo) and (not self.bus_valid or inp["tready"]) and not overrun
 
         done = False
@@ -104,7 +109,10 @@ class Model:
                 count += self.reported + 1
                 done = self.last_seen
         elif write:
-            fifo.append(self.word(beat, lines))
+            if test:
+                self.sig = self.word(beat, lines) & MASK64
+            else:
+                fifo.append(self.word(beat, lines))
             self.line_written += 1
             if beat == "dropped":
                 self.dropped_pend = False
@@ -112,10 +120,12 @@ class Model:
                 done = self.last_seen
             else:
                 self.pend.pop(0)
-            if beat == "hdr0":
+            if beat == "hdr0" and not test:
                 self.line_written = 1
                 self.reported = self.drop_count
                 count = inp["refuse"]
+            elif beat == "hdr0":
+                self.line_written = 1
             if beat == "trailer":
                 done = True
         if done:
@@ -163,14 +173,14 @@ def parse(path):
                 cycles.append(("L", Line(lines_fields)))
                 continue
             (cycle, rst, valid, slot, index, first, last, sat, refuse, data, tready, tvalid,
-             tdata, tlast, tuser, done, done_slot, overrun, idle) = f[1:]
+             tdata, tlast, tuser, done, done_slot, overrun, idle, sig_valid, sig_data) = f[1:]
             cycles.append(("C", dict(
                 cycle=int(cycle), rst=int(rst), valid=int(valid), slot=int(slot),
                 index=int(index), first=int(first), last=int(last), sat=bool(int(sat)),
                 refuse=int(refuse), data=int(data, 16), tready=int(tready),
                 tvalid=int(tvalid), tdata=int(tdata, 16), tlast=int(tlast), tuser=int(tuser),
                 done=int(done), done_slot=int(done_slot), overrun=int(overrun),
-                idle=int(idle))))
+                idle=int(idle), sig=int(sig_data, 16) if int(sig_valid) else None)))
     return cycles, lines
 
 
@@ -180,7 +190,8 @@ def main():
     model = Model()
     slots = {}
     errors = 0
-    stats = dict(no_trace=0, kept_header=0, three_beat=0, packets=0, dropped_packets=0)
+    stats = dict(no_trace=0, kept_header=0, three_beat=0, packets=0, dropped_packets=0,
+                 test_beats=0, test_beats_full=0)
 
     cut_lines = []
     intact = set()
@@ -207,12 +218,23 @@ def main():
                        last=bool(rec["last"]), sat=rec["sat"], refuse=rec["refuse"],
                        data=rec["data"], tready=bool(rec["tready"]))
             overrun, beat = model.step(inp, slots)
+            if model.sig != rec["sig"]:
+                errors += 1
+                if errors <= 10:
+                    print(f"cycle {rec['cycle']}: signature beat expected {model.sig}, "
+                          f"got {rec['sig']}")
+            if model.sig is not None:
+                stats["test_beats"] += 1
+                stats["test_beats_full"] += int(len(model.fifo) == FIFO_DEPTH)
             if overrun:
                 if model.state == "gone":
                     stats["no_trace"] += 1
                 else:
                     stats["kept_header"] += 1
                     cut_lines.append(slots[model.slot].number)
+        elif rec["sig"] is not None:
+            errors += 1
+            print(f"cycle {rec['cycle']}: signature beat in reset")
 
     # packets on the bus, checked against the lines that were sent
     sent = {}
@@ -245,12 +267,12 @@ def main():
     for number in cut_lines:
         following = number + 1
         complete = following in sent and len(sent[following].samples) == sent[following].m
-        if following <= last and complete and following not in intact:
+        if following <= last and complete and following not in intact and not sent[following].test:
             print(f"line {following} after the overrun of line {number} is not intact")
             errors += 1
 
     # every overrun case must have been reached
-    for key in ("no_trace", "kept_header", "three_beat"):
+    for key in ("no_trace", "kept_header", "three_beat", "test_beats", "test_beats_full"):
         if stats[key] == 0:
             print(f"scenario not reached: {key}")
             errors += 1

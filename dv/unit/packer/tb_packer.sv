@@ -21,6 +21,8 @@ module tb_packer;
   logic tready;
   logic tlast;
   logic tuser;
+  logic sig_valid;
+  logic [AXIS_W-1:0] sig_data;
 
   always #7.8 clk = ~clk;
 
@@ -42,7 +44,9 @@ module tb_packer;
       .m_axis_tvalid_o  (tvalid),
       .m_axis_tready_i  (tready),
       .m_axis_tlast_o   (tlast),
-      .m_axis_tuser_o   (tuser)
+      .m_axis_tuser_o   (tuser),
+      .sig_valid_o      (sig_valid),
+      .sig_data_o       (sig_data)
   );
 
   // SINK AND DROP PULSES
@@ -59,6 +63,7 @@ module tb_packer;
   int unsigned cycle = 0;
   int unsigned line_number = 0;
   logic [NUM_SLOTS-1:0] slot_busy = '0;
+  logic test_lines = 1'b0;  // the next lines are self-test lines
   int trace;
   int errors = 0;
 
@@ -71,10 +76,12 @@ module tb_packer;
     endcase
     refuse_drop <= force_refuse || ($urandom_range(999) < refuse_per_mille);
     #1;
-    $fwrite(trace, "C %0d %0d %0d %0d %0d %0d %0d %0d %0d %h %0d %0d %h %0d %0d %0d %0d %0d %0d\n",
+    $fwrite(trace,
+            "C %0d %0d %0d %0d %0d %0d %0d %0d %0d %h %0d %0d %h %0d %0d %0d %0d %0d %0d %0d %h\n",
             cycle, rst_n, iq_valid, iq_tag.slot, iq_tag.index, iq_tag.first, iq_tag.last, iq_sat,
             refuse_drop, iq_valid ? iq : '0, tready, tvalid, tvalid ? tdata : '0, tvalid && tlast,
-            tvalid && tuser, line_done_valid, line_done_slot, overrun_drop, idle);
+            tvalid && tuser, line_done_valid, line_done_slot, overrun_drop, idle, sig_valid,
+            sig_valid ? sig_data : '0);
     cycle++;
   end
 
@@ -108,7 +115,7 @@ module tb_packer;
     d = '0;
     d.line_index = 8'(line_number);
     d.generation = 16'($urandom_range(65535));
-    d.bank = BANK_0;
+    d.bank = test_lines ? BANK_SELFTEST : BANK_0;
     d.entry.num_samples = 14'(n);
     d.entry.decimation = lbf_dec_e'(dec_code);
     d.entry.partitions_m1 = 2'($urandom_range(3));
@@ -120,9 +127,9 @@ module tb_packer;
     desc[slot] = d;
     status[slot] = s;
     m = n >> dec_code;
-    $fwrite(trace, "L %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", slot, d.line_index,
+    $fwrite(trace, "L %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", slot, d.line_index,
             d.generation, n, dec_code, d.entry.partitions_m1, d.entry.discard, d.fire_period,
-            s.masked_taps, s.trk_fault, s.cascade_late, line_number);
+            s.masked_taps, s.trk_fault, s.cascade_late, line_number, test_lines);
   endtask
 
   // One line of M samples, one every 2^dec_code periods. stop_after cuts the driver short
@@ -280,6 +287,27 @@ module tb_packer;
       end
     join
     random_lines(2);
+
+    // self-test lines with dropped fires and a stopped sink: no FIFO write, no overrun,
+    // fixed header fields, and the dropped count goes on to the next real packet. The
+    // line of 127 samples leaves one beat on the bus and the FIFO exactly full.
+    wait_idle();
+    wait_tick();
+    refuse_per_mille = 20;
+    test_lines = 1'b1;
+    send_line(256, 1);
+    test_lines = 1'b0;
+    send_line(128, 1);
+    wait_idle();
+    sink_mode = SINK_STOPPED;
+    send_line(254, 1);
+    test_lines = 1'b1;
+    send_line(512, 1);
+    send_line(128, 3);
+    test_lines = 1'b0;
+    sink_mode = SINK_RANDOM;
+    random_lines(3);
+    refuse_per_mille = 0;
 
     // reset in the middle of a line, a line starting in the first cycle after it
     send_line(512, 1, -1, 0, 100);

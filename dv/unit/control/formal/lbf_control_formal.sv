@@ -40,6 +40,9 @@ module lbf_control_formal
   (* anyseq *) logic fe_status_valid;
   (* anyseq *) logic [SLOT_W-1:0] fe_status_slot;
   (* anyseq *) lbf_line_status_t fe_status;
+  (* anyseq *) logic post_en;
+  (* anyseq *) logic sig_valid;
+  (* anyseq *) logic [AXIS_W-1:0] sig_data;
 
   // OUTPUTS
   logic pready;
@@ -61,6 +64,8 @@ module lbf_control_formal
   logic [NUM_CHANNELS-1:0] live_dead_mask;
   logic test_pattern_en;
   logic irq;
+  logic echo_valid;
+  logic signed [SAMPLE_W-1:0] echo_sample[NUM_CHANNELS];
 
   lbf_control #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -108,7 +113,12 @@ module lbf_control_formal
       .fe_status_valid_i(fe_status_valid),
       .fe_status_slot_i (fe_status_slot),
       .fe_status_i      (fe_status),
-      .irq_o            (irq)
+      .irq_o            (irq),
+      .post_en_i        (post_en),
+      .echo_valid_o     (echo_valid),
+      .echo_sample_o    (echo_sample),
+      .sig_valid_i      (sig_valid),
+      .sig_data_i       (sig_data)
   );
 
 endmodule

@@ -16,7 +16,7 @@ The block runs on one 64 MHz clock, with a 32 MSa/s sample rate, and targets IHP
                                                                        |
  AXI4-Stream <- packer <- gain, NCO, decimation <- OLS framer (out) <- inverse FFT
                                                                  (pair reorder first)
- APB4 <-> registers, configuration banks and CRC, line sequencer
+ APB4 <-> registers, configuration banks and CRC, line sequencer, self-test
 ```
 
 ## Features
@@ -38,6 +38,10 @@ The block runs on one 64 MHz clock, with a 32 MSa/s sample rate, and targets IHP
 - Two configuration banks with a 128-bit-per-cycle CRC-32 check and commit at a line
   boundary, generation in every packet header.
 - APB4 registers, interrupts and a C register header (`sw/lbf_regs.h`).
+- Power-on and requested self-test: one test line on a built-in bank with a synthetic
+  point echo, folded into a CRC-32 signature and compared with a constant from the
+  reference model. The signature is the same in every build.
+- A shadow write of a start depth below 16 samples is refused with PSLVERR.
 
 `NUM_CHANNELS` sets the size: 128 for the product, 16 for the layout build.
 
@@ -98,7 +102,9 @@ Other results:
 - The cascade partner path is not built. The partner inputs are ignored, the cascade
   latency K reads as zero and `cas_*_o` carry our own sums. There is no late-partner
   handling.
-- The self-test is not built. `post_en_i` is ignored and the request bit is reserved.
+- The self-test line drives the Q outputs with zeros only (NCO step 0 in the built-in
+  bank) and uses about 11 of the 16 I/Q bits, so the Q path and the upper I/Q bits are
+  covered by the signature only through their sign extension.
 - The apodization lookup is one 64-to-1 mux per channel-beam pair (about 301k generic
   cells at 128 channels, counted with Yosys `synth -noabc`), not the cheaper exact
   structure the plan asked for.
@@ -118,8 +124,6 @@ Other results:
   may be missed on the 16-bit I/Q.
 - The FFT error bounds in the FFT section were measured on the model with about twice the
   margin, not derived as worst cases.
-- Admission does not check `START_DEPTH`. Below 32 (16 samples) the aperture weights are
-  wrong without an error.
 - With four beams half a pitch apart, the 45-degree frame mutes 34% (first line) and 50%
   (last line) of active channel-beam samples, because the beam spread passes the
   4-sample window limit of the specification (`fe_frame45_128`).
