@@ -54,7 +54,8 @@ tests named here pass in ``make test``, and ``make formal`` runs the commit proo
        header. No packet for a refused line.
      - ``control_admission``, ``control_freeze``, ``control_selftest`` (fires while the test
        waits and runs, beats outside the test line), ``top_freeze_firing``,
-       ``top_early_fire``
+       ``top_early_fire``, ``top_selftest_request`` (two fires during the test refused and
+       counted, no packet for them or for the test line)
    * - R6
      - A 45-degree steered linear frame needs about 490 periods of first-output latency
        for some lines and about 700 for others, and no fixed latency keeps both inside the
@@ -77,7 +78,11 @@ tests named here pass in ``make test``, and ``make formal`` runs the commit proo
        slots drain.
      - ``control_selftest`` (request with lines in flight and a commit armed, generation
        and drop records after the test, no busy shadow from the test line),
-       ``control_selftest_post`` (host writes during the power-on test)
+       ``control_selftest_post`` (host writes during the power-on test),
+       ``top_selftest_request`` (request with a line in flight after seven swaps, the
+       generation and the next packet checked against the model), ``top_selftest_post``
+       and ``top_selftest_post_128`` (power-on test on the state after reset),
+       ``top_selftest_reset`` (reset in mid-test)
    * - R9
      - An overrun near the end of a line left the FIFO full of the dropped line's beats,
        so the next line was lost too.
@@ -150,7 +155,10 @@ tests named here pass in ``make test``, and ``make formal`` runs the commit proo
        the real dropped count alone.
      - ``control_selftest`` (empty dead mask in the test slot with a live mask set, fixed
        descriptor, echo per lane and period), ``packer_overrun`` (self-test lines: fixed
-       header fields, dropped count kept, no FIFO write with the FIFO full)
+       header fields, dropped count kept, no FIFO write with the FIFO full),
+       ``top_selftest_request`` (pass with two dead elements, lane offsets, generation 7
+       and two lost lines pending, then the next packet carries generation 7 and a
+       dropped count of 2 and matches the model)
    * - S6
      - With short lines, a commit requested right after a swap took effect at the third
        line boundary, because the drain time after a swap was left out.

@@ -179,25 +179,95 @@ def reset(s, channels):
     return report
 
 
+def lines(s, channels, work):
+    """The pattern from the ADC file while two lines run, with the check enabled and
+    disabled in mid-line. The lines must match the model of the same codes."""
+    first_code, length = 0x5A0, 3400
+    skip = (5, 400)
+    faults = [ramp.LaneFaults() for _ in range(channels)]
+    faults[skip[0]].skip.add(skip[1])
+    codes = [ramp.lane_codes(first_code, c, 0, length, faults[c]) for c in range(channels)]
+    t.phantom.write_adc(work / "adc.txt", t.np.array(codes).T)
+    bank = t.scan_bank(channels, num_lines=2, num_samples=512, decimation=1)
+    fires = [(100, 0), (1500, 1)]
+    bank.output_shift = t.fit_output_shift(bank, t.np.array(codes).T, fires)
+    bank.write(work / "bank_a.txt")
+
+    s.reg_write(t.IRQ_ENABLE, IRQ_RAMP_FAIL)
+    s("load_bank bank_a.txt")
+    s.commit(bank.crc(), 1)
+    s("sink 80 2")
+    s("adc adc.txt")
+    for period, line in fires:
+        s.fire(period, line)
+    enables = []
+
+    def state(until):
+        results = []
+        for slack in range(ENABLE_SLACK + 1):
+            for end in (until, until + 2 * (channels + 4)):
+                enabled = [False] * end
+                value = False
+                for k in range(end):
+                    for write, level in enables:
+                        if k == write + slack:
+                            value = level
+                    enabled[k] = value
+                results.append([ramp.check(codes[c][:end], enabled) for c in range(channels)])
+        if any(r != results[0] for r in results):
+            sys.exit(f"case error: checker state from {until} is not stable")
+        return results[0]
+
+    def read(until):
+        result = state(until)
+        s(f"wait_until {until}")
+        s.reg_read(RAMP_FAIL, sum(1 << c for c in range(channels) if result[c][1]))
+        for c in range(channels):
+            s.reg_read(RAMP_ERRORS + 4 * c, result[c][0])
+        return result
+
+    def enable(period, level):
+        s(f"wait_until {period}")
+        s.reg_write(t.CTRL, CTRL_TEST_PATTERN if level else 0)
+        enables.append((period, level))
+
+    enable(300, True)
+    report = ["line 0, enabled: " + lanes_report(read(500))]
+    enable(700, False)
+    report.append("line 0, disabled: " + lanes_report(read(1000)))
+    enable(1700, True)
+    report.append("line 1, enabled again: " + lanes_report(read(1800)))
+    s("wait_packets 2")
+    s.reg_read(t.IRQ_RAW, IRQ_RAMP_FAIL, IRQ_RAMP_FAIL)
+    t.save_expect(work, num_channels=channels, adc="adc.txt", banks={"1": "bank_a.txt"},
+                  lines=[dict(period=p, line=l, generation=1) for p, l in fires])
+    return report
+
+
 CASES = {
     "top_ramp_clean_128": (clean, 128),
     "top_ramp_faults_128": (faults, 128),
     "top_ramp_enable": (enable, 16),
     "top_ramp_reset": (reset, 16),
+    "top_ramp_lines": (lines, 16),
 }
 
 
 def prepare(work):
     case, channels = CASES[work.name]
     s = t.Script()
-    report = case(s, channels)
+    report = case(s, channels, work) if case is lines else case(s, channels)
     s.write(work / "script.txt")
     (work / "expect.txt").write_text("\n".join(report) + "\n")
 
 
 def check(work):
     print((work / "expect.txt").read_text(), end="")
-    return 0
+    if not (work / "expect.json").exists():
+        return 0
+    checker = t.Checker(work)
+    checker.check_lines()
+    return checker.finish()
 
 
 if __name__ == "__main__":

@@ -28,12 +28,14 @@ def signature():
     return model.signature(model.test_line(16)[1])
 
 
-def passed(s, expected=None):
+def passed(s, enabled=False):
     """Wait for the result and check a pass with the model's signature."""
     s.poll(SELFTEST_STATUS, DONE, DONE)
     s.reg_read(SELFTEST_STATUS, DONE | PASS, RESULT)
-    s.reg_read(SELFTEST_SIGNATURE, signature() if expected is None else expected)
+    s.reg_read(SELFTEST_SIGNATURE, signature())
     s.reg_read(t.IRQ_RAW, IRQ_SELFTEST_DONE, IRQ_SELFTEST_DONE)
+    if enabled:
+        s.reg_read(t.IRQ_STATUS, IRQ_SELFTEST_DONE, IRQ_SELFTEST_DONE)
     s.reg_write(t.IRQ_RAW, IRQ_SELFTEST_DONE)
 
 
@@ -49,8 +51,9 @@ def power_on(work, channels):
     s = t.Script()
     s("sink 0 1")
     s.reg_write(t.IRQ_ENABLE, IRQ_SELFTEST_DONE)
-    passed(s)
-    s.reg_read(t.IRQ_STATUS, IRQ_SELFTEST_DONE, IRQ_SELFTEST_DONE)
+    s("wait_irq")
+    passed(s, enabled=True)
+    s.reg_read(t.IRQ_STATUS, 0, IRQ_SELFTEST_DONE)
     s.reg_read(t.GENERATION, 0)
     s.reg_read(t.STATUS, 0, 0xFF)
     for counter in (t.FIRE_REFUSED, t.FIRE_DROPPED, t.LINES_DROPPED, 0x03C, t.TRACKING_FAULTS):
@@ -133,6 +136,59 @@ def request(work, channels):
                   lines=lines, offsets=offsets, dead_mask=dead_mask)
     return [f"request in period {request_period}, fires refused at "
             f"{[p for p, _ in refused]}, lines dropped at {[p for p, _ in drops]}"]
+
+
+def commit_freeze(work, channels):
+    """A commit requested in the same write as a test while a line is in flight, a fire
+    during the test, and a test while frozen."""
+    bank = t.scan_bank(channels, num_lines=4, num_samples=512, decimation=1)
+    in_flight = (100, 1)
+    request_period = in_flight[0] + 300
+    refused = (request_period + 1500, 2)
+    after = (request_period + LINE_PERIODS + 600, 3)
+    codes = t.random_adc(after[0] + 1600, channels, seed=23, spread=900)
+    bank.output_shift = t.fit_output_shift(bank, codes, [in_flight, after])
+    bank.write(work / "bank_a.txt")
+    t.phantom.write_adc(work / "adc.txt", codes)
+
+    s = t.Script()
+    s.reg_write(t.IRQ_ENABLE, IRQ_SELFTEST_DONE)
+    s("load_bank bank_a.txt")
+    s.commit(bank.crc(), 1)
+    s("load_bank bank_a.txt")
+    s("sink 60 5")
+    s("adc adc.txt")
+    for period, line in (in_flight, refused, after):
+        s.fire(period, line)
+
+    # Both requests in one write while the line is in flight
+    s(f"wait_until {request_period}")
+    s.reg_write(t.CRC_EXPECTED, bank.crc())
+    s.reg_write(t.CTRL, CTRL_SELFTEST | t.CTRL_COMMIT)
+    s.reg_read(SELFTEST_STATUS, RUNNING, RESULT)
+    passed(s)
+    s.poll(t.GENERATION, 2, 0xFFFF)
+    s(f"wait_until {refused[0] + 10}")
+    s.reg_read(t.FIRE_REFUSED, 1)
+    s.reg_read(t.FIRE_DROPPED, 0)
+    s("wait_packets 2")
+
+    # A test while frozen leaves the block frozen
+    s.reg_write(t.CTRL, t.CTRL_FREEZE)
+    s.poll(t.STATUS, t.STATUS_FROZEN, t.STATUS_FROZEN)
+    s.reg_write(t.CTRL, t.CTRL_FREEZE | CTRL_SELFTEST)
+    passed(s)
+    s.reg_read(t.STATUS, t.STATUS_FROZEN, t.STATUS_FROZEN | t.STATUS_FREEZING)
+    s.reg_read(t.CTRL, t.CTRL_FREEZE)
+    s.reg_read(t.GENERATION, 2)
+    s.write(work / "script.txt")
+
+    lines = [dict(period=in_flight[0], line=in_flight[1], generation=1),
+             dict(period=refused[0], line=refused[1], outcome="absent"),
+             dict(period=after[0], line=after[1], generation=2)]
+    t.save_expect(work, num_channels=channels, adc="adc.txt",
+                  banks={"1": "bank_a.txt", "2": "bank_a.txt"}, lines=lines)
+    return [f"self-test and commit requested in period {request_period}"]
 
 
 def reset(work, channels):
@@ -238,6 +294,7 @@ CASES = {
     "top_selftest_post_128": (power_on, 128),
     "top_selftest_request": (request, 16),
     "top_selftest_reset": (reset, 16),
+    "top_selftest_commit_freeze": (commit_freeze, 16),
 }
 
 
