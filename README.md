@@ -112,6 +112,10 @@ Other results:
 - The self-test line drives the Q outputs with zeros only (NCO step 0 in the built-in
   bank) and uses about 11 of the 16 I/Q bits, so the Q path and the upper I/Q bits are
   covered by the signature only through their sign extension.
+- The deliberate test bug `d1` of `dv/selftest_bugs.tsv` (adder-tree loop bound
+  `j <= LEAVES`) is not detected: the self-test of that copy passes
+  (`top_selftest_bug_d1`, listed in `dv/known_failures.txt`). Whether the fault is
+  equivalent has not been proved.
 - The apodization lookup is one 64-to-1 mux per channel-beam pair (about 301k generic
   cells at 128 channels, counted with Yosys `synth -noabc`), not the cheaper exact
   structure the plan asked for.
