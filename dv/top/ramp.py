@@ -179,6 +179,23 @@ def reset(s, channels):
     return report
 
 
+def saturation(s, channels):
+    """The check enabled on idle lanes, which hold one code, until every count saturates."""
+    enable, until = 20, 20 + ramp.COUNT_MAX + 200
+    idle = [0x800] * (until - enable)
+    count, fail = ramp.check(idle, [True] * len(idle))
+    assert count == ramp.COUNT_MAX and fail
+    s.reg_write(t.IRQ_ENABLE, IRQ_RAMP_FAIL)
+    s(f"wait_until {enable}")
+    s.reg_write(t.CTRL, CTRL_TEST_PATTERN)
+    s("wait_irq")
+    s(f"wait_until {until}")
+    s.reg_read(RAMP_FAIL, (1 << channels) - 1)
+    for c in range(channels):
+        s.reg_read(RAMP_ERRORS + 4 * c, count)
+    return [f"every lane: {count}"]
+
+
 def lines(s, channels, work):
     """The pattern from the ADC file while two lines run, with the check enabled and
     disabled in mid-line. The lines must match the model of the same codes."""
@@ -250,6 +267,7 @@ CASES = {
     "top_ramp_enable": (enable, 16),
     "top_ramp_reset": (reset, 16),
     "top_ramp_lines": (lines, 16),
+    "top_ramp_saturation": (saturation, 16),
 }
 
 
