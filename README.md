@@ -94,6 +94,14 @@ Other results:
 - At the top level a 128-tap point echo compresses to within 62 to 78 dB of the
   `scipy.signal.oaconvolve` result, measured on the 16-bit I/Q (`top_point_echo`), and a
   one-partition unit spectrum reproduces its input within 4 LSB (`top_unit_spectrum`).
+- The power-on self-test passes with the reference model's signature 0x75AA6607 at 16 and
+  128 channels, with the sink never ready (`top_selftest_post`, `top_selftest_post_128`),
+  and a requested test passes with dead elements, lane offsets, generation 7 and lost
+  lines pending, after which the next packet reports both (`top_selftest_request`). Three
+  of the four deliberate test bugs make it report fail (`top_selftest_bug_*`).
+- The ramp checker reports no error on 128 clean lanes, and a stuck bit, a skipped and a
+  repeated sample on their own lanes alone with the counts of the ingest rule
+  (`top_ramp_clean_128`, `top_ramp_faults_128`).
 - `make formal` proves by induction on an 8-channel control block that no line straddles
   two generations, that the scan entry comes from the descriptor's bank, that no swap
   happens during admission and that the shadow is never written while its lines are in
