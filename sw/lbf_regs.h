@@ -59,6 +59,12 @@
 #define LBF_STATUS_STROBE_ERR (1u << 6)
 #define LBF_STATUS_FREEZING (1u << 7)
 
+/* SELFTEST_STATUS */
+#define LBF_SELFTEST_RUNNING (1u << 0)
+#define LBF_SELFTEST_DONE (1u << 1)
+#define LBF_SELFTEST_PASS (1u << 2)
+#define LBF_SELFTEST_FAIL (1u << 3)
+
 /* Interrupt bits */
 #define LBF_IRQ_LINE_DROP (1u << 0)
 #define LBF_IRQ_OVERRUN (1u << 1)
@@ -90,5 +96,6 @@
 #define LBF_BREG_APERTURE_SLOPE 2u
 #define LBF_BREG_NCO_STEP 3u
 #define LBF_BREG_OUTPUT_SHIFT 4u
+#define LBF_START_DEPTH_MIN 32u
 
 #endif

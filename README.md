@@ -62,7 +62,7 @@ Python 3 with NumPy and SciPy.
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make test` | every self-checking test of `dv/tests.txt` through `dv/run.py` |
 | `make formal` | SymbiYosys proof of the commit logic (`dv/unit/control/formal/`) |
-| `make mutants` | the 30 one-line RTL faults of `dv/mutants/table.tsv`, each applied to a copy and run against its unit's tests, survivors proved equivalent with EQY or waived (`dv/mutants/waived.txt`) |
+| `make mutants` | the 36 one-line RTL faults of `dv/mutants/table.tsv`, each applied to a copy and run against its unit's tests, survivors proved equivalent with EQY or waived (`dv/mutants/waived.txt`) |
 
 The test command, as CI runs it through `.ci/run`, is
 
@@ -93,7 +93,10 @@ Other results:
   flight.
 - `make mutants`: of 30 one-line faults, 26 are killed by their unit's tests, 2 are proved
   equivalent with EQY and 2 are waived as equivalent on legal input, each with its reason
-  in `dv/mutants/waived.txt`.
+  in `dv/mutants/waived.txt`. The six faults added for the self-test, the
+  ramp checker and the self-test packer path (M32 to M37) are all killed, run alone with
+  `python3 dv/mutants/mutants.py run M32 M33 M34 M35 M36 M37`. The full table has not been
+  run again since they were added.
 - `.ci/run` (`make lint elab test formal mutants`) took 22 minutes on a clean clone on an
   8-core machine, most of it the 128-channel builds, the delay runs and the mutants.
 
@@ -102,6 +105,9 @@ Other results:
 - The cascade partner path is not built. The partner inputs are ignored, the cascade
   latency K reads as zero and `cas_*_o` carry our own sums. There is no late-partner
   handling.
+- `fe_tracking_fault` fails (listed in `dv/known_failures.txt`): its bank sets
+  `START_DEPTH` to 2 to provoke a tracking fault, and that write is now refused with
+  PSLVERR. The test needs another way to reach a fault at a legal start depth.
 - The self-test line drives the Q outputs with zeros only (NCO step 0 in the built-in
   bank) and uses about 11 of the 16 I/Q bits, so the Q path and the upper I/Q bits are
   covered by the signature only through their sign extension.
