@@ -27,7 +27,7 @@ A test starts when a request is taken, and goes through these steps.
      - Left when
    * - wait
      - ``SELFTEST_STATUS.RUNNING`` is set and done, pass and fail are cleared. Admission
-       stops: every fire from now on is refused for reason 1 and counted in
+       stops, and every fire from now on is refused for reason 1 and counted in
        ``FIRE_REFUSED``. Lines already admitted, and a fire under evaluation, run on. The
        CRC register is set to 0xFFFFFFFF.
      - no descriptor slot is valid, no fire is under evaluation and the time base is
