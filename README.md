@@ -128,8 +128,9 @@ Other results:
   covered by the signature only through their sign extension.
 - The deliberate test bug `d1` of `dv/selftest_bugs.tsv` (adder-tree loop bound
   `j <= LEAVES`) is not detected: the self-test of that copy passes
-  (`top_selftest_bug_d1`, listed in `dv/known_failures.txt`). Whether the fault is
-  equivalent has not been proved.
+  (`top_selftest_bug_d1`, listed in `dv/known_failures.txt`). The beam-sum unit tests
+  (`bfsum_unit`, `bfsum_unit_128`) pass on the same copy too, so the fault looks
+  equivalent, but no equivalence proof has been run.
 - The apodization lookup is one 64-to-1 mux per channel-beam pair (about 301k generic
   cells at 128 channels, counted with Yosys `synth -noabc`), not the cheaper exact
   structure the plan asked for.
