@@ -34,6 +34,7 @@ module lbf_regs
     // control
     output logic freeze_req_o,
     output logic commit_req_o,
+    output logic selftest_req_o,
     output logic test_pattern_en_o,
     output logic [31:0] crc_expected_o,
     output logic signed [SAMPLE_W-1:0] lane_offset_o[NUM_CHANNELS],
@@ -71,6 +72,9 @@ module lbf_regs
     input logic cas_mismatch_i,
     input logic cas_stale_i,
     input logic cas_overflow_i,
+    input logic [3:0] selftest_status_i,
+    input logic [31:0] selftest_signature_i,
+    input logic selftest_done_i,
 
     output logic irq_o
 );
@@ -110,6 +114,7 @@ module lbf_regs
   logic freeze_q;
   logic test_pattern_q;
   logic commit_req_q;
+  logic selftest_req_q;
   logic strobe_err_q;
   logic [31:0] crc_expected_q;
   lbf_irq_t irq_raw_q;
@@ -228,6 +233,14 @@ module lbf_regs
       REG_CAS_MISMATCH: reg_rdata = cas_mismatch_q;
       REG_CAS_STALE: reg_rdata = cas_stale_q;
       REG_CAS_OVERFLOW: reg_rdata = cas_overflow_q;
+      REG_SELFTEST_STATUS: begin
+        reg_rdata = 32'(selftest_status_i);
+        reg_writable = 1'b0;
+      end
+      REG_SELFTEST_SIGNATURE: begin
+        reg_rdata = selftest_signature_i;
+        reg_writable = 1'b0;
+      end
       default: begin
         if (is_mask) begin
           reg_rdata = dead_mask_padded[32*mask_index+:32];
@@ -303,6 +316,7 @@ module lbf_regs
       freeze_q <= 1'b0;
       test_pattern_q <= 1'b0;
       commit_req_q <= 1'b0;
+      selftest_req_q <= 1'b0;
       crc_expected_q <= '0;
       irq_enable_q <= '0;
       dead_mask_q <= '0;
@@ -311,6 +325,7 @@ module lbf_regs
       cas_enable_q <= 1'b0;
     end else begin
       commit_req_q <= reg_write && word == REG_CTRL && pstrb_i[0] && pwdata_i[CTRL_COMMIT];
+      selftest_req_q <= reg_write && word == REG_CTRL && pstrb_i[0] && pwdata_i[CTRL_SELFTEST];
       if (reg_write) begin
         if (word == REG_CTRL && pstrb_i[0]) begin
           freeze_q <= pwdata_i[CTRL_FREEZE];
@@ -343,6 +358,7 @@ module lbf_regs
 
   assign freeze_req_o = freeze_q;
   assign commit_req_o = commit_req_q;
+  assign selftest_req_o = selftest_req_q;
   assign test_pattern_en_o = test_pattern_q;
   assign crc_expected_o = crc_expected_q;
   assign lane_offset_o = lane_offset_q;
@@ -414,6 +430,7 @@ module lbf_regs
   logic strobe_err_clear;
 
   assign irq_set = '{
+          selftest_done: selftest_done_i,
           cascade: cascade_event,
           tracking_fault: fault_event,
           ramp_fail: |(ramp_fail_i & ~ramp_fail_q),

@@ -1,9 +1,9 @@
 Control
 =======
 
-``lbf_control`` holds three units: the APB slave with its registers and counters
-(``lbf_regs``), the configuration banks with the CRC-checked commit (``lbf_cfgbank``) and
-the line sequencer (``lbf_lineseq``). The register map, the transfer timing and the
+``lbf_control`` holds four units: the APB slave with its registers and counters
+(``lbf_regs``), the configuration banks with the CRC-checked commit (``lbf_cfgbank``), the
+line sequencer (``lbf_lineseq``) and the self-test (``lbf_selftest``). The register map, the transfer timing and the
 outcome of requests that meet are in :doc:`../interface`. This note gives the behaviour
 behind them.
 
@@ -45,6 +45,12 @@ consecutive words, or one bin of four partitions for the spectra). The row is
 read in the first access cycle, the word is extracted or merged with the strobed bytes in
 the second, and a write lands in the third, the cycle with ``pready_o`` high. The host has
 priority over the CRC engine on every RAM port.
+
+A write of bank-register word 1 (``START_DEPTH``) whose bits 11:0 are below
+``START_DEPTH_MIN`` (32), or whose ``pstrb_i`` 1:0 is not 0b11, is refused like a write
+to an unmapped word: it ends with PSLVERR, changes nothing and does not abort a commit.
+The check uses the write data and strobes only, so a bank that passes its CRC check always
+has a legal start depth.
 
 Commit
 ~~~~~~
@@ -167,6 +173,16 @@ count, and a set ``trk_fault`` increments ``TRACKING_FAULTS`` and raises
 ``TRACKING_FAULT``. ``overrun_drop_i`` increments ``LINES_DROPPED`` and raises
 ``OVERRUN``.
 
+Self-test line
+~~~~~~~~~~~~~~
+
+The self-test unit (:doc:`selftest`) sits in ``lbf_control``. While it waits or runs, rule
+1 refuses every fire. When it admits its test line, the sequencer writes the descriptor it
+supplies into the lowest free slot, with an empty dead mask and a cleared status, and
+pulses ``admit_valid_o`` in the next cycle as for any admission. The test line does not
+change the previous-line values of rules 4 to 6, and it marks neither physical bank as in
+use, so it never makes the shadow busy.
+
 Freeze
 ~~~~~~
 
@@ -259,12 +275,23 @@ every admission.
    * - ``control_random``
      - random legal and illegal entries fired near the rule thresholds against a
        reference of the admission rules, with good and bad commits in between
+   * - ``control_start_depth``
+     - start-depth writes below the minimum, with every partial strobe and at the
+       minimum, a refused write during a check that does not abort it
+   * - ``control_selftest``, ``control_selftest_128``
+     - a self-test request with two lines in flight and a commit armed, fires refused
+       while it waits and runs, the test descriptor and empty dead mask, the echo on every
+       lane and period, the signature against a byte-wise model, a forged pass, beats
+       outside the test, a second request, the time-out and a reset in mid-test
+   * - ``control_selftest_post``
+     - the power-on request, a fire and shadow writes during it
 
 ``dv/unit/control/formal/control.sby`` proves by k-induction, at 8 channels and with the
 RAM contents left free, that the scan entry is always read from the active bank during an
 evaluation, that the active bank follows the generation parity, that every valid slot's
 bank matches its generation, that a valid descriptor never changes, that no swap happens
 during an evaluation and that a shadow access never targets a bank with lines in flight.
-It runs from its own folder with ``sby -f control.sby`` and takes under a minute. The
+It runs from its own folder with ``sby -f control.sby``. With the self-test unit in the
+block it took 11 minutes of wall time (2 minutes of process time) on a loaded machine. The
 same properties are concurrent assertions in the simulations. The proof does not cover
 the CRC value or the arming time, which the simulations check.

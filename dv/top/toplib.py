@@ -26,6 +26,7 @@ IRQ_STATUS = 0x028
 FIRE_REFUSED = 0x030
 FIRE_DROPPED = 0x034
 LINES_DROPPED = 0x038
+TRACKING_FAULTS = 0x040
 CASCADE = 0x044
 CAS_LATE = 0x048
 CAS_MISMATCH = 0x04C
@@ -186,7 +187,8 @@ class Checker:
         codes = phantom.read_adc(self.work / self.expect["adc"])
         lanes = self.expect.get("lanes", self.num_channels)
         codes = codes.reshape(-1, lanes)[:, first_lane:first_lane + self.num_channels]
-        self.samples = frontend.ingest(codes)
+        self.dead_mask = self.expect.get("dead_mask", 0)
+        self.samples = frontend.ingest(codes, self.expect.get("offsets"), self.dead_mask)
         beats = packets.read_beats(self.work / packet_file)
         segment = self.expect.get("segment", 0)
         beats = [b for b in beats if b[3] == segment]
@@ -203,7 +205,8 @@ class Checker:
         if key not in self.cache:
             bank = self.banks[generation]
             self.cache[key] = lines.run_line(bank, line, self.samples, period,
-                                             fire_period=self.origin + period)
+                                             fire_period=self.origin + period,
+                                             dead_mask=self.dead_mask)
         return self.cache[key]
 
     def packet_of(self, period):

@@ -16,7 +16,7 @@ The block runs on one 64 MHz clock, with a 32 MSa/s sample rate, and targets IHP
                                                                        |
  AXI4-Stream <- packer <- gain, NCO, decimation <- OLS framer (out) <- inverse FFT
                                                                  (pair reorder first)
- APB4 <-> registers, configuration banks and CRC, line sequencer
+ APB4 <-> registers, configuration banks and CRC, line sequencer, self-test
 ```
 
 ## Features
@@ -41,6 +41,10 @@ The block runs on one 64 MHz clock, with a 32 MSa/s sample rate, and targets IHP
   plus two, a partner FIFO of 64 samples, matching by line tag and sample index, and
   counted and flagged late, mismatched, older-tag and FIFO-overflow partner lines.
 - APB4 registers, interrupts and a C register header (`sw/lbf_regs.h`).
+- Power-on and requested self-test: one test line on a built-in bank with a synthetic
+  point echo, folded into a CRC-32 signature and compared with a constant from the
+  reference model. The signature is the same in every build.
+- A shadow write of a start depth below 16 samples is refused with PSLVERR.
 
 `NUM_CHANNELS` sets the size: 128 for the product, 16 for the layout build.
 
@@ -62,6 +66,14 @@ Python 3 with NumPy and SciPy.
 | `make test` | every self-checking test of `dv/tests.txt` through `dv/run.py` |
 | `make formal` | SymbiYosys proof of the commit logic (`dv/unit/control/formal/`) |
 | `make mutants` | the 34 one-line RTL faults of `dv/mutants/table.tsv`, each applied to a copy and run against its unit's tests, survivors proved equivalent with EQY or waived (`dv/mutants/waived.txt`) |
+| `make mutants` | the 36 one-line RTL faults of `dv/mutants/table.tsv`, each applied to a copy and run against its unit's tests, survivors proved equivalent with EQY or waived (`dv/mutants/waived.txt`) |
+
+The expected self-test signature in `rtl/lbf_selftest_sig_pkg.sv` is generated from the
+reference model by `python3 dv/model/gen_selftest_signature.py` (`--check` compares the
+committed file with the model). `dv/selftest_bugs.tsv` lists deliberate test bugs, each
+one line planted in a copy of `rtl/` under `build/`, never in the product. The tests
+`top_selftest_bug_*` of `make test` build each copy and require its power-on self-test to
+report fail (`python3 dv/run.py --jobs 2 'top_selftest_bug_*'` runs them alone).
 
 The test command, as CI runs it through `.ci/run`, is
 
@@ -101,6 +113,14 @@ Other results:
   and disabled partners, chips that commit on different fires, K changes and a reset in
   mid-line are each flagged and counted as the cascade section says, with every other
   line bit-exact (`top_cascade_*`).
+- The power-on self-test passes with the reference model's signature 0x75AA6607 at 16 and
+  128 channels, with the sink never ready (`top_selftest_post`, `top_selftest_post_128`),
+  and a requested test passes with dead elements, lane offsets, generation 7 and lost
+  lines pending, after which the next packet reports both (`top_selftest_request`). Three
+  of the four deliberate test bugs make it report fail (`top_selftest_bug_*`).
+- The ramp checker reports no error on 128 clean lanes, and a stuck bit, a skipped and a
+  repeated sample on their own lanes alone with the counts of the ingest rule
+  (`top_ramp_clean_128`, `top_ramp_faults_128`).
 - `make formal` proves by induction on an 8-channel control block that no line straddles
   two generations, that the scan entry comes from the descriptor's bank, that no swap
   happens during admission and that the shadow is never written while its lines are in
@@ -115,6 +135,12 @@ Other results:
   mismatches, an older tag, a full FIFO, a disabled partner, a self-test line and a reset
   in mid-line, and checks every output, line status and event cycle by cycle against a
   model of the cascade section.
+- `make mutants`: of 30 one-line faults, 26 are killed by their unit's tests, 2 are proved
+  equivalent with EQY and 2 are waived as equivalent on legal input, each with its reason
+  in `dv/mutants/waived.txt`. The six faults added for the self-test, the
+  ramp checker and the self-test packer path (M32 to M37) are all killed, run alone with
+  `python3 dv/mutants/mutants.py run M32 M33 M34 M35 M36 M37`. The full table has not been
+  run again since they were added.
 - `.ci/run` (`make lint elab test formal mutants`) took 22 minutes on a clean clone on an
   8-core machine, most of it the 128-channel builds, the delay runs and the mutants.
 
@@ -131,6 +157,20 @@ Other results:
 - A partner tag is known as older only while it belongs to one of our last four admitted
   lines. An older partner line than that counts as a mismatch.
 - The self-test is not built. `post_en_i` is ignored and the request bit is reserved.
+- The cascade partner path is not built. The partner inputs are ignored, the cascade
+  latency K reads as zero and `cas_*_o` carry our own sums. There is no late-partner
+  handling.
+- `fe_tracking_fault` fails (listed in `dv/known_failures.txt`): its bank sets
+  `START_DEPTH` to 2 to provoke a tracking fault, and that write is now refused with
+  PSLVERR. The test needs another way to reach a fault at a legal start depth.
+- The self-test line drives the Q outputs with zeros only (NCO step 0 in the built-in
+  bank) and uses about 11 of the 16 I/Q bits, so the Q path and the upper I/Q bits are
+  covered by the signature only through their sign extension.
+- The deliberate test bug `d1` of `dv/selftest_bugs.tsv` (adder-tree loop bound
+  `j <= LEAVES`) is not detected: the self-test of that copy passes
+  (`top_selftest_bug_d1`, listed in `dv/known_failures.txt`). The beam-sum unit tests
+  (`bfsum_unit`, `bfsum_unit_128`) pass on the same copy too, so the fault looks
+  equivalent, but no equivalence proof has been run.
 - The apodization lookup is one 64-to-1 mux per channel-beam pair (about 301k generic
   cells at 128 channels, counted with Yosys `synth -noabc`), not the cheaper exact
   structure the plan asked for.
@@ -153,8 +193,6 @@ Other results:
   of the specified stages at those tones (89.6 and 91.9 dB).
 - The FFT error bounds in the FFT section were measured on the model with about twice the
   margin, not derived as worst cases.
-- Admission does not check `START_DEPTH`. Below 32 (16 samples) the aperture weights are
-  wrong without an error.
 - With four beams half a pitch apart, the 45-degree frame mutes 34% (first line) and 50%
   (last line) of active channel-beam samples, because the beam spread passes the
   4-sample window limit of the specification (`fe_frame45_128`).
