@@ -2,6 +2,6 @@
 package lbf_selftest_sig_pkg;
 
   // CRC-32 of the self-test line's 259 packer beats
-  localparam logic [31:0] SELFTEST_SIGNATURE = 32'h75AA6607;
+  localparam logic [31:0] SELFTEST_SIGNATURE = 32'h0D1BBE4D;
 
 endpackage
