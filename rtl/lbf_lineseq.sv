@@ -320,7 +320,7 @@ module lbf_lineseq
       end else begin
         if (fe_status_valid_i && fe_status_slot_i == SLOT_W'(s)) begin
           status_q[s].masked_taps <= fe_status_i.masked_taps;
-          status_q[s].trk_fault <= fe_status_i.trk_fault;
+          status_q[s].trk_fault   <= fe_status_i.trk_fault;
         end
         if (cas_status_valid_i && cas_status_slot_i == SLOT_W'(s)) begin
           status_q[s].cascade_late <= cas_status_i.late;
@@ -388,8 +388,7 @@ module lbf_lineseq
   // ASSERTIONS
   `LBF_ASSERT(done_names_valid_slot, line_done_valid_i |-> slot_valid_q[line_done_slot_i])
   `LBF_ASSERT(status_names_valid_slot, fe_status_valid_i |-> slot_valid_q[fe_status_slot_i])
-  `LBF_ASSERT(cas_status_names_valid_slot,
-              cas_status_valid_i |-> slot_valid_q[cas_status_slot_i])
+  `LBF_ASSERT(cas_status_names_valid_slot, cas_status_valid_i |-> slot_valid_q[cas_status_slot_i])
   `LBF_ASSERT(admit_shows_slot, admit_valid_o |-> slot_valid_q[admit_slot_o])
   `LBF_ASSERT(scan_from_latched_bank, scan_req_o |-> scan_bank_o == bank_q)
   `LBF_ASSERT(no_admit_when_frozen, admit |-> freeze_q != FREEZE_DONE)

@@ -324,7 +324,7 @@ module lbf_regs
       cas_k_q <= '0;
       cas_enable_q <= 1'b0;
     end else begin
-      commit_req_q <= reg_write && word == REG_CTRL && pstrb_i[0] && pwdata_i[CTRL_COMMIT];
+      commit_req_q   <= reg_write && word == REG_CTRL && pstrb_i[0] && pwdata_i[CTRL_COMMIT];
       selftest_req_q <= reg_write && word == REG_CTRL && pstrb_i[0] && pwdata_i[CTRL_SELFTEST];
       if (reg_write) begin
         if (word == REG_CTRL && pstrb_i[0]) begin
