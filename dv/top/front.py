@@ -239,21 +239,22 @@ def ingest_case(name):
 
 
 def tracking_fault_case(name):
-    """A start depth far below the legal one on a 1-sample pitch: off-axis beams fault."""
+    """Beam origins behind the array, so the beams pass close to element 7 and it faults."""
     channels = 16
-    array = geometry.linear_array(channels, pitch=1.0)
+    array = geometry.linear_array(channels)
     ex, _ = array.position
-    beams = [Beam.at(ex[c], 0.0, math.radians(angle))
-             for c, angle in ((4, 0.0), (6, 30.0), (8, 45.0), (10, -45.0))]
-    # The smallest aperture slope keeps only the element under each origin active, so the
-    # aperture recursion stays legal at this depth.
-    scan = Scan(array, start_depth=2, aperture_slope=1)
-    scan.entries = [ScanEntry(beams, 512)]
+    # Beams 0 to 2 pass 1 to 1.5 samples from element 7, so their delays bend beyond the
+    # candidates at depths of 28 to 30 samples. Beam 3 passes 1.75 samples away and stays
+    # within them.
+    beams = [Beam.at(ex[7] + miss, -behind, 0.0)
+             for miss, behind in ((1.0, 28.0), (1.25, 29.0), (1.5, 30.0), (1.75, 31.0))]
+    scan = Scan(array, start_depth=START_DEPTH, aperture_slope=geometry.f_number_slope(1.0))
+    scan.entries = [ScanEntry(beams, 256)]
     fit_latencies(scan, channels)
     case = Case(name, channels, scan, schedule(scan), checks=("delays", "sums", "packets"),
-                expect_packets=True, bank_settings=packet_settings())
-    case.targets = [phantom.target_on_beam(beam, r) for beam in beams for r in (20.0, 90.0)]
-    case.transmit = [phantom.Transmit(t0=0.0)]
+                expect_masked="none", expect_packets=True, bank_settings=packet_settings())
+    case.targets = [phantom.target_on_beam(beam, r) for beam in beams for r in (40.0, 90.0)]
+    case.transmit = [phantom.Transmit.along(beams[1])]
     case.noise = 0.02
     case.expect_fault = True
     case.final_commands = [f"apb_read {TRACKING_FAULTS:x} 1",
@@ -650,7 +651,8 @@ def check_sums(case, report, models):
 def check_model_expectations(case, report, models):
     for (period, line), model in models.items():
         label = f"line {line} (fire {period})"
-        window = int((model.active & model.delays.mute).sum())
+        fault = model.delays.fault
+        window = int((model.active & model.delays.mute & ~fault).sum())
         missed = int((model.active & model.miss[:, None, :]).sum())
         if model.trk_fault != case.expect_fault:
             report.error(f"{label}: tracking fault {model.trk_fault} in the model, the case "
@@ -666,6 +668,23 @@ def check_model_expectations(case, report, models):
                     f"window rule ({100.0 * window / max(active, 1):.1f} %), {missed} missed")
         if case.expect_masked == "some" and not window:
             report.error(f"{label}: the case never takes a beam out of the window")
+        if case.expect_fault:
+            check_fault_visible(report, label, model)
+
+
+def check_fault_visible(report, label, model):
+    """A faulted channel-beam that is active and applied up to its fault mutes a live sum."""
+    fault = model.delays.fault
+    applied = np.cumsum(model.delays.mute & ~fault, axis=2) == 0
+    onset = fault & ~np.roll(fault, 1, axis=2)
+    onset[..., 0] = fault[..., 0]
+    visible = np.argwhere(onset & model.active & applied)
+    report.note(f"{label}: {len(np.argwhere(onset))} channel-beams fault, "
+                f"{int((model.active & fault).sum())} active samples muted by faults, "
+                + ", ".join(f"channel {c} beam {b} from sample {n}" for c, b, n in visible))
+    if not len(visible):
+        report.error(f"{label}: no active channel-beam is applied up to its fault, so the "
+                     f"fault mutes no live sum")
 
 
 def check_packets(case, report, models):

@@ -160,9 +160,6 @@ Other results:
 - The cascade partner path is not built. The partner inputs are ignored, the cascade
   latency K reads as zero and `cas_*_o` carry our own sums. There is no late-partner
   handling.
-- `fe_tracking_fault` fails (listed in `dv/known_failures.txt`): its bank sets
-  `START_DEPTH` to 2 to provoke a tracking fault, and that write is now refused with
-  PSLVERR. The test needs another way to reach a fault at a legal start depth.
 - The self-test line drives the Q outputs with zeros only (NCO step 0 in the built-in
   bank) and uses about 11 of the 16 I/Q bits, so the Q path and the upper I/Q bits are
   covered by the signature only through their sign extension.
