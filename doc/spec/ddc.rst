@@ -369,7 +369,8 @@ bit for bit, with its timing, tags and saturation flag.
        at least 66 dB, at the back-end full scale with the error budget above, and at the
        16-channel front-end full scale
    * - ``backend_chain``, ``backend_order``
-     - the back end behind the framer and the FFTs, line order and output timing
+     - the back end behind the framer and the FFTs, line order and output timing, and a
+       self-test line between bus lines, checked on the packer's signature port
 
 Results of ``ddc_response``:
 

@@ -110,6 +110,7 @@ def read_trace(path):
     sums = {}
     outputs = []
     beats = []
+    signature = []
     with open(path) as trace:
         for text in trace:
             f = text.split()
@@ -119,14 +120,35 @@ def read_trace(path):
                 outputs.append(tuple(int(x) for x in f[1:]))
             elif f[0] == "A":
                 beats.append((int(f[3], 16), int(f[2]), int(f[1]), 0))
-    return sums, outputs, beats
+            elif f[0] == "G":
+                signature.append(int(f[1], 16))
+    return sums, outputs, beats, signature
+
+
+def signature_packets(lines, words):
+    """Self-test lines send no packet. Their signature beats are cut into packets by the
+    expected length of each line."""
+    found = []
+    errors = []
+    start = 0
+    for line in lines:
+        length = 2 * (line["n"] >> line["dec"]) + packets.HEADER_BEATS + 1
+        piece = words[start:start + length]
+        start += length
+        if len(piece) < packets.HEADER_BEATS + 1:
+            break
+        found.append(packets.decode([(word, int(i == len(piece) - 1), int(i == 0), 0)
+                                     for i, word in enumerate(piece)]))
+    if start != len(words):
+        errors.append(f"{len(words)} signature beats, expected {start}")
+    return found, errors
 
 
 def check(work):
     work = Path(work)
     lines = plan()
     bank_values = banks()
-    sums, outputs, beats = read_trace(work / "order_trace.txt")
+    sums, outputs, beats, signature = read_trace(work / "order_trace.txt")
     errors = []
 
     # packer input: fire order, index order and the fixed output time
@@ -146,19 +168,25 @@ def check(work):
         if len(outputs) != len(expected):
             errors.append(f"{len(outputs)} I/Q samples, expected {len(expected)}")
 
-    # packets on the bus
+    # packets on the bus, and the self-test lines on the signature port
+    bus_lines = [line for line in lines if line["bank"] != SELFTEST]
+    test_lines = [line for line in lines if line["bank"] == SELFTEST]
     found, framing = packets.parse(beats)
     errors += framing
-    if len(found) != len(lines):
-        errors.append(f"{len(found)} packets for {len(lines)} lines")
+    if len(found) != len(bus_lines):
+        errors.append(f"{len(found)} packets for {len(bus_lines)} lines")
+    test_found, framing = signature_packets(test_lines, signature)
+    errors += framing
+    if len(test_found) != len(test_lines):
+        errors.append(f"{len(test_found)} signature packets for {len(test_lines)} self-test lines")
     worst = 0
-    for line, packet in zip(lines, found):
+    for line, packet in list(zip(bus_lines, found)) + list(zip(test_lines, test_found)):
         label = f"line {line['label']}: "
         errors += [label + e for e in packet.errors]
         entry = dict(num_samples=line["n"], decimation=line["dec"], discard=line["discard"],
                      partitions=line["partitions"])
-        errors += packets.check_header(packet, line["k"], GENERATION + line["k"], entry,
-                                       line["fire"])
+        fire = 0 if line["bank"] == SELFTEST else line["fire"]
+        errors += packets.check_header(packet, line["k"], GENERATION + line["k"], entry, fire)
         if packet.dropped_before:
             errors.append(f"{label}dropped count {packet.dropped_before}")
         bank = bank_values[line["bank"]]
@@ -173,6 +201,7 @@ def check(work):
             worst = max(worst, int(np.max(np.abs(packet.iq[:count] - iq[:count]))))
 
     print(f"{len(lines)} lines, {len(outputs)} I/Q samples, {len(found)} packets, "
+          f"{len(test_found)} self-test lines on the signature port, "
           f"largest I/Q difference {worst}")
     for error in errors[:20]:
         print(error)

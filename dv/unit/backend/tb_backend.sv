@@ -1,6 +1,14 @@
-// Back-end chain testbench: framer, FFT pair, filter, back end and packer on self-test lines.
+// Back-end chain testbench: framer, FFT pair, filter, back end and packer on unit-bank lines.
 module tb_backend;
   import lbf_pkg::*;
+
+  // UNIT BANK
+  // Bank 0 gets the built-in values of a self-test line (unit spectrum, unit gain, no NCO,
+  // shift 8). The lines cannot use the self-test bank, whose beats go to the signature port.
+  localparam lbf_bank_e UNIT_BANK = BANK_0;
+  localparam int unsigned COEF_ONE = 1 << 14;
+  localparam int unsigned GAIN_ONE = 'h1000;
+  localparam int unsigned UNIT_SHIFT = 8;
 
   // DUT SIGNALS
   logic clk = 1'b0;
@@ -14,6 +22,7 @@ module tb_backend;
   logic bf_valid;
   lbf_tag_t bf_tag;
   logic [NUM_BEAMS-1:0][SUM_W-1:0] bf_sum;
+  lbf_coef_set_t unit_coef;
 
   logic iq_valid;
   lbf_tag_t iq_tag;
@@ -23,6 +32,7 @@ module tb_backend;
   logic idle;
   logic [AXIS_W-1:0] tdata;
   logic tvalid, tready, tlast, tuser;
+  logic sig_valid;
 
   always #7.8 clk = ~clk;
 
@@ -39,7 +49,7 @@ module tb_backend;
       .bf_valid_i       (bf_valid),
       .bf_tag_i         (bf_tag),
       .bf_sum_i         (bf_sum),
-      .coef_i           ('0),
+      .coef_i           (unit_coef),
       .coef_req_valid_o (),
       .coef_req_bank_o  (),
       .coef_req_bin_o   (),
@@ -53,7 +63,9 @@ module tb_backend;
       .tvalid_o         (tvalid),
       .tready_i         (tready),
       .tlast_o          (tlast),
-      .tuser_o          (tuser)
+      .tuser_o          (tuser),
+      .sig_valid_o      (sig_valid),
+      .sig_data_o       ()
   );
 
   // TIME BASE
@@ -129,6 +141,13 @@ module tb_backend;
     bf_tag = '0;
     bf_sum = '0;
     tready = 1'b0;
+
+    bank_regs[UNIT_BANK].nco_step = '0;
+    bank_regs[UNIT_BANK].output_shift = 4'(UNIT_SHIFT);
+    gain[UNIT_BANK] = '{default: GAIN_W'(GAIN_ONE)};
+    unit_coef = '0;
+    for (int lane = 0; lane < 2; lane++) unit_coef[lane][0].re = COEF_W'(COEF_ONE);
+
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
   end
@@ -145,7 +164,7 @@ module tb_backend;
           desc[lines[k].slot] = '0;
           desc[lines[k].slot].line_index = 8'(k);
           desc[lines[k].slot].generation = 16'(1000 + k);
-          desc[lines[k].slot].bank = BANK_SELFTEST;
+          desc[lines[k].slot].bank = UNIT_BANK;
           desc[lines[k].slot].fire_period = lines[k].fire;
           desc[lines[k].slot].num_blocks = BLOCK_INDEX_W'(lines[k].blocks);
           desc[lines[k].slot].entry.num_samples = NSAMP_W'(lines[k].n);
@@ -187,6 +206,7 @@ module tb_backend;
       $fwrite(trace, "D %0d %0d\n", tb.period, line_done_slot);
     end
     if (rst_n && overrun_drop) $fatal(1, "unexpected overrun");
+    if (rst_n && sig_valid) $fatal(1, "unexpected signature beat");
   end
 
   // END

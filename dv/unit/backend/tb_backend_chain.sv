@@ -27,7 +27,9 @@ module tb_backend_chain
     output logic tvalid_o,
     input logic tready_i,
     output logic tlast_o,
-    output logic tuser_o
+    output logic tuser_o,
+    output logic sig_valid_o,
+    output logic [AXIS_W-1:0] sig_data_o
 );
 
   logic fft_in_valid, spec_valid, filt_valid, nat_valid, ifft_valid;
@@ -147,7 +149,9 @@ module tb_backend_chain
       .m_axis_tvalid_o  (tvalid_o),
       .m_axis_tready_i  (tready_i),
       .m_axis_tlast_o   (tlast_o),
-      .m_axis_tuser_o   (tuser_o)
+      .m_axis_tuser_o   (tuser_o),
+      .sig_valid_o      (sig_valid_o),
+      .sig_data_o       (sig_data_o)
   );
 
 endmodule

@@ -32,6 +32,8 @@ module tb_backend_order;
   logic idle;
   logic [AXIS_W-1:0] tdata;
   logic tvalid, tready, tlast, tuser;
+  logic sig_valid;
+  logic [AXIS_W-1:0] sig_data;
 
   always #7.8 clk = ~clk;
 
@@ -62,7 +64,9 @@ module tb_backend_order;
       .tvalid_o         (tvalid),
       .tready_i         (tready),
       .tlast_o          (tlast),
-      .tuser_o          (tuser)
+      .tuser_o          (tuser),
+      .sig_valid_o      (sig_valid),
+      .sig_data_o       (sig_data)
   );
 
   // TIME BASE
@@ -119,6 +123,12 @@ module tb_backend_order;
 
   function automatic int num_outputs(int k);
     return lines[k].n >> lines[k].dec;
+  endfunction
+
+  // First line from k on that goes to the signature port (test_line) or to the bus.
+  function automatic int next_line(int k, bit test_line);
+    while (k < num_lines && ((lines[k].bank == int'(BANK_SELFTEST)) != test_line)) k++;
+    return k;
   endfunction
 
   task automatic report(string text);
@@ -199,6 +209,8 @@ module tb_backend_order;
     read_case();
     if (!$value$plusargs("trace=%s", path)) path = "order_trace.txt";
     trace = $fopen(path, "w");
+    bus_line = next_line(0, 1'b0);
+    sig_line = next_line(0, 1'b1);
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
   end
@@ -301,8 +313,10 @@ module tb_backend_order;
 
   // BUS ORDER
   // Every packet must be whole and closed by its trailer before the next line's header.
+  // Lines of the self-test bank send no packet.
   int bus_line = 0;
   int bus_beat = 0;
+  int bus_closed = 0;
 
   always @(posedge clk) begin
     if (rst_n && tvalid && tready) begin
@@ -329,8 +343,9 @@ module tb_backend_order;
                  ));
         end
         if (tlast) begin
-          bus_line++;
+          bus_line = next_line(bus_line + 1, 1'b0);
           bus_beat = 0;
+          bus_closed++;
         end else begin
           bus_beat++;
         end
@@ -338,6 +353,38 @@ module tb_backend_order;
     end
     if (rst_n && line_done_valid) slot_valid[line_done_slot] <= 1'b0;
     if (rst_n && overrun_drop) report("unexpected overrun");
+  end
+
+  // SIGNATURE ORDER
+  // A self-test line sends all its beats to the signature port, one per cycle.
+  int sig_line = 0;
+  int sig_beat = 0;
+  int sig_closed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && sig_valid) begin
+      int last_beat;
+      $fwrite(trace, "G %h\n", sig_data);
+      if (sig_line >= num_lines) begin
+        report($sformatf("signature beat %h after the last self-test line", sig_data));
+      end else begin
+        last_beat = 2 * num_outputs(sig_line) + HEADER_BEATS;
+        if (sig_beat == 0 && int'(sig_data[LINE_INDEX_W-1:0]) != sig_line) begin
+          report($sformatf(
+                 "signature header of line %0d while line %0d is due",
+                 sig_data[LINE_INDEX_W-1:0],
+                 sig_line
+                 ));
+        end
+        if (sig_beat == last_beat) begin
+          sig_line = next_line(sig_line + 1, 1'b1);
+          sig_beat = 0;
+          sig_closed++;
+        end else begin
+          sig_beat++;
+        end
+      end
+    end
   end
 
   // END
@@ -354,9 +401,9 @@ module tb_backend_order;
     join_any
     $fclose(trace);
     if (!idle) $fatal(1, "packer not idle at the end");
-    if (iq_line != num_lines || bus_line != num_lines) begin
-      $fatal(1, "%0d of %0d lines reached the packer, %0d packets closed", iq_line, num_lines,
-             bus_line);
+    if (iq_line != num_lines || bus_line != num_lines || sig_line != num_lines) begin
+      $fatal(1, "%0d of %0d lines reached the packer, %0d packets and %0d self-test lines closed",
+             iq_line, num_lines, bus_closed, sig_closed);
     end
     if (errors != 0) $fatal(1, "%0d line-order errors", errors);
     $display("TEST PASSED");
