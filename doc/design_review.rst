@@ -121,8 +121,13 @@ tests named here pass in ``make test``, and ``make formal`` runs the commit proo
    * - R13
      - Full 64-to-1 weight muxes for 256 ports cost about 190k cells.
      - low
-     - A cheaper exact lookup structure, its cell count reported.
-     - not met: the lookup is one 64-to-1 mux per channel-beam pair (known issue), cell count in the aperture section
+     - No cheaper exact structure exists (the aperture section gives the reason), so each
+       channel-beam's weight is refreshed once every four samples, staggered across
+       channels, from one read port per two channels, with the aperture edge exact in
+       every sample.
+     - ``apod_unit``, ``apod_unit_128``, ``apod_reset`` (refresh rule and edge entry),
+       ``fe_random_1`` (random tables against the model), and 79,888 generic cells for the
+       lookup at 128 channels (``syn/apod_cells.ys``)
    * - R14
      - The decimator flushed between lines, which does not fit a one-sample gap.
      - low
