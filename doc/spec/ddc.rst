@@ -213,7 +213,7 @@ t0 + dec * m + 72. The 72 periods are the same for every decimation, so a line's
 never overtakes the previous line's. Because RF samples of a line are contiguous, the
 outputs of a line are spaced exactly dec periods apart. With the framer timing of
 :doc:`framer`, output m of a line fired in period F leaves in period
-F + L_MAX + 537 + D + dec * m.
+F + L_MAX + C + 537 + D + dec * m, with C = K + CAS_LEAD the cascade delay.
 
 Reset
 -----
