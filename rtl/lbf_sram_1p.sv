@@ -89,7 +89,7 @@ module lbf_sram_1p #(
         logic [CELL_W-1:0] cell_wdata;
         logic [CELL_W-1:0] cell_rdata;
 
-        assign cell_addr = addr_i[CELL_ADDR_W-1:0];
+        assign cell_addr = CELL_ADDR_W'(addr_i);
         assign cell_wdata = wdata[p*64+:CELL_W];
         assign rdata[s][p*64+:CELL_W] = cell_rdata;
 

@@ -6,7 +6,7 @@
       .A_MEN      (cell_we), \
       .A_WEN      (cell_we), \
       .A_REN      (1'b0), \
-      .A_ADDR     (waddr_i[CELL_ADDR_W-1:0]), \
+      .A_ADDR     (cell_waddr), \
       .A_DIN      (cell_wdata), \
       .A_DLY      (1'b1), \
       .A_DOUT     (), \
@@ -23,7 +23,7 @@
       .B_MEN      (cell_re), \
       .B_WEN      (1'b0), \
       .B_REN      (cell_re), \
-      .B_ADDR     (raddr_i[CELL_ADDR_W-1:0]), \
+      .B_ADDR     (cell_raddr), \
       .B_DIN      ({CELL_W{1'b0}}), \
       .B_DLY      (1'b1), \
       .B_DOUT     (cell_rdata), \
@@ -82,8 +82,14 @@ module lbf_sram_2p #(
     logic [STACK_W-1:0] write_sel;
     logic [STACK_W-1:0] read_sel;
     logic [STACK_W-1:0] read_sel_q;
+    logic [CELL_ADDR_W-1:0] cell_waddr;
+    logic [CELL_ADDR_W-1:0] cell_raddr;
 
     assign wdata = PADDED_W'(wdata_i);
+
+    // A RAM shallower than the smallest macro uses its low rows.
+    assign cell_waddr = CELL_ADDR_W'(waddr_i);
+    assign cell_raddr = CELL_ADDR_W'(raddr_i);
 
     if (NUM_STACKED > 1) begin : gen_stack_sel
       assign write_sel = STACK_W'(waddr_i >> CELL_ADDR_W);
