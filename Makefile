@@ -6,7 +6,7 @@ FILELIST := rtl/lbf.f
 VLT      := rtl/lint/verilator.vlt
 SIZES    := 128 16
 
-.PHONY: all lint elab test formal mutants clean
+.PHONY: all lint elab test synth formal mutants clean
 
 all: lint elab test
 
@@ -27,6 +27,17 @@ elab:
 
 test:
 	python3 dv/run.py
+
+# One run at a time: the 128-channel runs need several GB each.
+SYNTH_RUNS := top16:lbf_top:16 chbuf128:lbf_chbuf:128 delaygen128:lbf_delaygen:128 \
+              apod128:lbf_apod:128 bfsum128:lbf_bfsum:128
+
+synth:
+	@set -e; for run in $(SYNTH_RUNS); do \
+	  IFS=: read -r name top channels <<< "$$run"; \
+	  syn/run.sh $$name $$top $$channels; \
+	done
+	python3 syn/report.py build/syn $(foreach run,$(SYNTH_RUNS),$(firstword $(subst :, ,$(run))))
 
 formal:
 	@mkdir -p build/formal

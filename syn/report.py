@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+"""Tabulate the synthesis runs: cells, area, flops, macros and worst setup slack.
+
+usage: report.py <build/syn> <run> [<run> ...]
+
+Every run must have its Yosys statistics (stat.json) and its OpenSTA summary
+(timing.txt). A missing file or a line that does not parse fails with a non-zero exit.
+"""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+FLOP = re.compile(r"^sg13g2_s?df")
+LATCH = re.compile(r"^sg13g2_dl[lh]")
+MACRO = re.compile(r"^RM_IHPSG13_")
+STDCELL = re.compile(r"^sg13g2_")
+TIMING = re.compile(r"^(setup_wns|setup_tns|hold_wns|setup_wns_\w+) (-?\d+\.\d+|none)$")
+GROUPS = ("reg2reg", "in2reg", "reg2out", "in2out")
+
+
+class ReportError(Exception):
+    pass
+
+
+def totals(modules, name, memo):
+    """Flattened cell counts by type of one module, submodules expanded."""
+    if name in memo:
+        return memo[name]
+    counts = {}
+    for cell_type, number in modules[name]["num_cells_by_type"].items():
+        if cell_type in modules:
+            for sub_type, sub_number in totals(modules, cell_type, memo).items():
+                counts[sub_type] = counts.get(sub_type, 0) + number * sub_number
+        else:
+            counts[cell_type] = counts.get(cell_type, 0) + number
+    memo[name] = counts
+    return counts
+
+
+def area(modules, name):
+    """Area of one module. Yosys already includes the area of its submodules."""
+    if "area" not in modules[name]:
+        raise ReportError(f"module {name} has no area")
+    return float(modules[name]["area"])
+
+
+def summarize(counts):
+    unknown = [t for t in counts if not (STDCELL.match(t) or MACRO.match(t))]
+    if unknown:
+        raise ReportError(f"unmapped cell types {sorted(unknown)[:5]}")
+    return {
+        "cells": sum(n for t, n in counts.items() if STDCELL.match(t)),
+        "flops": sum(n for t, n in counts.items() if FLOP.match(t)),
+        "latches": sum(n for t, n in counts.items() if LATCH.match(t)),
+        "macros": sum(n for t, n in counts.items() if MACRO.match(t)),
+    }
+
+
+def read_timing(path):
+    values = {}
+    for line in path.read_text().splitlines():
+        match = TIMING.match(line.strip())
+        if not match:
+            raise ReportError(f"{path}: cannot parse '{line}'")
+        value = match.group(2)
+        if value == "none" and not match.group(1).startswith("setup_wns_"):
+            raise ReportError(f"{path}: no value in '{line}'")
+        values[match.group(1)] = None if value == "none" else float(value)
+    keys = ["setup_wns", "setup_tns", "hold_wns"] + [f"setup_wns_{g}" for g in GROUPS]
+    for key in keys:
+        if key not in values:
+            raise ReportError(f"{path}: no {key}")
+    ports = [values[f"setup_wns_{g}"] for g in GROUPS[1:] if values[f"setup_wns_{g}"] is not None]
+    values["port_wns"] = min(ports) if ports else None
+    return values
+
+
+def slack(value):
+    return "none" if value is None else f"{value:.3f}"
+
+
+def read_run(run_dir):
+    stat_path = run_dir / "stat.json"
+    timing_path = run_dir / "timing.txt"
+    for path in (stat_path, timing_path):
+        if not path.is_file():
+            raise ReportError(f"missing {path}")
+    stat = json.loads(stat_path.read_text())
+    modules = {name.lstrip("\\"): body for name, body in stat["modules"].items()}
+    for body in modules.values():
+        body["num_cells_by_type"] = {
+            t.lstrip("\\"): n for t, n in body["num_cells_by_type"].items()
+        }
+    top = re.search(r"-top (\S+)", stat["invocation"])
+    if not top or top.group(1) not in modules:
+        raise ReportError(f"{stat_path}: top module not found")
+    return top.group(1), modules, read_timing(timing_path)
+
+
+def row(label, modules, name, count_memo):
+    figures = summarize(totals(modules, name, count_memo))
+    figures["area"] = area(modules, name) / 1e6
+    return (f"| {label} | {figures['cells']:,} | {figures['area']:.3f} | "
+            f"{figures['flops']:,} | {figures['macros']} |")
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: report.py <build/syn> <run> [<run> ...]")
+    base = Path(sys.argv[1])
+    lines = []
+    try:
+        lines.append("| Run | Top | Cells | Area (mm^2) | Flops | Macros "
+                     "| Worst setup slack (ns) | Flop to flop (ns) | At a port (ns) "
+                     "| TNS (ns) | Worst hold slack (ns) |")
+        lines.append("|---|---|---|---|---|---|---|---|---|---|---|")
+        details = []
+        for run in sys.argv[2:]:
+            top, modules, timing = read_run(base / run)
+            count_memo = {}
+            figures = summarize(totals(modules, top, count_memo))
+            if figures["latches"]:
+                raise ReportError(f"{run}: {figures['latches']} latches")
+            total_area = area(modules, top) / 1e6
+            lines.append(
+                f"| {run} | {top} | {figures['cells']:,} | {total_area:.3f} | "
+                f"{figures['flops']:,} | {figures['macros']} | "
+                f"{timing['setup_wns']:.3f} | {slack(timing['setup_wns_reg2reg'])} | "
+                f"{slack(timing['port_wns'])} | {timing['setup_tns']:.1f} | "
+                f"{timing['hold_wns']:.3f} |")
+
+            # UNITS OF THE RUN
+            details.append("")
+            details.append(f"{run}, instances of {top} (each instance counted once):")
+            details.append("")
+            details.append("| Instance type | Count | Cells each | Area each (mm^2) "
+                           "| Flops each | Macros each |")
+            details.append("|---|---|---|---|---|---|")
+            for cell_type, number in sorted(modules[top]["num_cells_by_type"].items()):
+                if cell_type in modules:
+                    text = row(cell_type, modules, cell_type, count_memo)
+                    label, rest = text.split(" | ", 1)
+                    details.append(f"{label} | {number} | {rest}")
+    except (ReportError, KeyError, ValueError, json.JSONDecodeError) as error:
+        print(f"synthesis report: {error}", file=sys.stderr)
+        sys.exit(1)
+
+    text = "\n".join(lines + details) + "\n"
+    (base / "report.md").write_text(text)
+    print(text, end="")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,16 @@
+#!/usr/bin/env bash
+# Synthesize and time one build: run.sh <name> <top> <channels>
+set -euo pipefail
+name=$1
+export LBF_TOP=$2
+export LBF_CHANNELS=$3
+export LBF_OUT=build/syn/$name
+export LBF_PERIOD_PS=15625
+export TMPDIR=/tmp
+rm -rf "$LBF_OUT"
+mkdir -p "$LBF_OUT"
+echo "synth $name: yosys $LBF_TOP, NUM_CHANNELS=$LBF_CHANNELS"
+/usr/bin/time -f "%e s %M kB" -o "$LBF_OUT/yosys.time" yosys -q -l "$LBF_OUT/yosys.log" -c syn/synth.tcl
+echo "synth $name: sta"
+/usr/bin/time -f "%e s %M kB" -o "$LBF_OUT/sta.time" sta -no_splash -exit syn/sta.tcl > "$LBF_OUT/sta.log" 2>&1
+rm -f "$LBF_OUT/dedup.il"
