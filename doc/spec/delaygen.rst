@@ -168,6 +168,25 @@ A fault is sticky. The channel-beam is muted from the faulted sample to the end 
 line, and it keeps stepping by the rule above so that its position still advances by 0 to
 1 sample per output sample.
 
+Word widths
+~~~~~~~~~~~
+
+The state of a channel-beam is 82 bits (q 20, v 5, e 28, P 28 and the fault bit), and
+every field is as narrow as its range allows.
+
+* Before its first fault a channel-beam has 4 (2 Q - 1)^2 <= Z < 4 (2 Q + 1)^2, so
+  |e| < 16 Q + 4 < 2^21.
+* If the rounded root moves by j from the prediction, d = e(n + 1) + 32 j Qp + 16 j^2.
+  The true step and the predicted step both lie in [-8, 8], so |j| <= 16 and
+  |d| < 2^21 + 2^26 + 2^12 < 2^27. The 28-bit d therefore never wraps before the first
+  fault, and a step outside the candidates is always detected. 25 bits would hold the
+  candidates themselves but would let a jump of 4 or more alias into them.
+* The compares add at most 80 Qp < 2^24 to d, so they are 29 bits wide.
+* P and K are needed only modulo 2^28, because they enter d by addition alone. P itself
+  stays below 2^25 in magnitude, so the initializer's 28-bit P is also exact for Z(0).
+* q = T + 8 R + Q with |T| < 2^15, 8 R < 2^17 and Q < 2^17 needs 20 bits signed, and
+  v in [-8, 8] needs 5.
+
 Minimum start depth
 ~~~~~~~~~~~~~~~~~~~
 
