@@ -93,6 +93,10 @@ def main():
             break
         rename = new_rename
 
+    for name, target in rename.items():
+        if name.split("$", 1)[0] != target.split("$", 1)[0]:
+            sys.exit(f"dedup: {name} matches {target} of another source module")
+
     # NAME THE SURVIVORS
     survivors = [name for name in modules if name not in rename]
     base_count = {}

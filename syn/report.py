@@ -77,6 +77,43 @@ def read_timing(path):
     return values
 
 
+def read_buffers(path):
+    """Buffers inserted by the fanout repair."""
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    text = path.read_text()
+    if "repair_design" not in text and "RSZ-" not in text:
+        raise ReportError(f"{path}: no fanout repair found")
+    return sum(int(n) for n in re.findall(r"Inserted (\d+) \S*\s*\S*\s*buffers", text))
+
+
+def read_violations(path):
+    """Failing setup endpoints grouped by the instances they start and end in."""
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    groups = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 3:
+            raise ReportError(f"{path}: cannot parse '{line}'")
+        value, start, end = float(fields[0]), fields[1], fields[2]
+        key = (place(start), place(end))
+        worst, count, example = groups.get(key, (0.0, 0, None))
+        if example is None or value < worst:
+            worst, example = value, (start, end)
+        groups[key] = (worst, count + 1, example)
+    return sorted(groups.items(), key=lambda item: item[1][0])
+
+
+def place(pin):
+    """Module instance of a pin, with array indices folded."""
+    if "/" not in pin:
+        return "port"
+    if pin.count("/") == 1:
+        return "top"
+    return re.sub(r"\[\d+\]", "[*]", pin.rsplit("/", 2)[0])
+
+
 def slack(value):
     return "none" if value is None else f"{value:.3f}"
 
@@ -112,10 +149,10 @@ def main():
     base = Path(sys.argv[1])
     lines = []
     try:
-        lines.append("| Run | Top | Cells | Area (mm^2) | Flops | Macros "
+        lines.append("| Run | Top | Cells | Area (mm^2) | Flops | Macros | Repair buffers "
                      "| Worst setup slack (ns) | Flop to flop (ns) | At a port (ns) "
                      "| TNS (ns) | Worst hold slack (ns) |")
-        lines.append("|---|---|---|---|---|---|---|---|---|---|---|")
+        lines.append("|---|---|---|---|---|---|---|---|---|---|---|---|")
         details = []
         for run in sys.argv[2:]:
             top, modules, timing = read_run(base / run)
@@ -124,12 +161,26 @@ def main():
             if figures["latches"]:
                 raise ReportError(f"{run}: {figures['latches']} latches")
             total_area = area(modules, top) / 1e6
+            buffers = read_buffers(base / run / "buffer.log")
             lines.append(
                 f"| {run} | {top} | {figures['cells']:,} | {total_area:.3f} | "
-                f"{figures['flops']:,} | {figures['macros']} | "
+                f"{figures['flops']:,} | {figures['macros']} | {buffers:,} | "
                 f"{timing['setup_wns']:.3f} | {slack(timing['setup_wns_reg2reg'])} | "
                 f"{slack(timing['port_wns'])} | {timing['setup_tns']:.1f} | "
                 f"{timing['hold_wns']:.3f} |")
+
+            # FAILING PATHS
+            violations = read_violations(base / run / "violations.txt")
+            details.append("")
+            if violations:
+                details.append(f"{run}, failing setup endpoints by start and end instance:")
+                details.append("")
+                details.append("| Start | End | Endpoints | Worst slack (ns) |")
+                details.append("|---|---|---|---|")
+                for (start, end), (worst, count, _) in violations:
+                    details.append(f"| {start} | {end} | {count} | {worst:.3f} |")
+            else:
+                details.append(f"{run}: no failing setup endpoint.")
 
             # UNITS OF THE RUN
             details.append("")

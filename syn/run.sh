@@ -11,6 +11,8 @@ rm -rf "$LBF_OUT"
 mkdir -p "$LBF_OUT"
 echo "synth $name: yosys $LBF_TOP, NUM_CHANNELS=$LBF_CHANNELS"
 /usr/bin/time -f "%e s %M kB" -o "$LBF_OUT/yosys.time" yosys -q -l "$LBF_OUT/yosys.log" -c syn/synth.tcl
+echo "synth $name: openroad fanout repair"
+/usr/bin/time -f "%e s %M kB" -o "$LBF_OUT/buffer.time" openroad -no_splash -exit syn/buffer.tcl > "$LBF_OUT/buffer.log" 2>&1
 echo "synth $name: sta"
 /usr/bin/time -f "%e s %M kB" -o "$LBF_OUT/sta.time" sta -no_splash -exit syn/sta.tcl > "$LBF_OUT/sta.log" 2>&1
-rm -f "$LBF_OUT/dedup.il"
+rm -f "$LBF_OUT/dedup.il" "$LBF_OUT/netlist_buffered.v"

@@ -7,7 +7,7 @@ read_liberty $ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 foreach lib [lsort [glob $ref/sg13g2_sram/lib/*_slow_1p08V_125C.lib]] {
   read_liberty $lib
 }
-read_verilog $out/netlist.v
+read_verilog $out/netlist_buffered.v
 link_design $top
 read_sdc syn/lbf.sdc
 
@@ -38,6 +38,15 @@ foreach group {reg2reg in2reg reg2out in2out} {
   } else {
     puts $fh "setup_wns_$group [format %.3f [get_property [lindex $ends 0] slack]]"
   }
+}
+close $fh
+
+# FAILING ENDPOINTS
+set fh [open $out/violations.txt w]
+foreach path_end [find_timing_paths -path_delay max -slack_max 0 -group_path_count 100000 -endpoint_path_count 1] {
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  puts $fh "[format %.3f [get_property $path_end slack]] $start $end"
 }
 close $fh
 exit

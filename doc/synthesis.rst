@@ -1,0 +1,124 @@
+Synthesis and timing
+====================
+
+``make synth`` maps the RTL to the SG13G2 standard cells and SRAM macros with Yosys and
+times the netlist with OpenSTA at 64 MHz. It runs one build at a time and then writes a
+table of cells, area, flops, macros and worst slack per run to ``build/syn/report.md``.
+The README carries the measured table.
+
+Runs
+----
+
+The whole block is synthesized at the layout size in one run. The units whose size scales
+with the channel count are synthesized at the product size on their own, with the top-level
+constraints applied to their ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Top
+     - ``NUM_CHANNELS``
+   * - ``top16``
+     - ``lbf_top``
+     - 16
+   * - ``chbuf128``
+     - ``lbf_chbuf``
+     - 128
+   * - ``delaygen128``
+     - ``lbf_delaygen``
+     - 128
+   * - ``apod128``
+     - ``lbf_apod``
+     - 128
+   * - ``bfsum128``
+     - ``lbf_bfsum``
+     - 128
+
+The whole block at 128 channels is not run. The four unit runs hold nearly all of its
+channel-dependent logic, and together they are larger than this machine's memory allows
+in one Yosys process.
+
+Flow
+----
+
+The scripts are in ``syn/``. ``run.sh`` runs one build, ``synth.tcl`` is the Yosys script,
+``buffer.tcl`` the fanout repair, ``sta.tcl`` the OpenSTA script, ``lbf.sdc`` the
+constraints and ``report.py`` the table.
+
+* ``read_slang`` elaborates ``rtl/lbf.f`` with ``LBF_SG13G2_MACROS`` defined and the
+  hierarchy kept, so every RAM wrapper over 4,096 bits instantiates SRAM macros. The
+  macros are black boxes from their Liberty files.
+* The frontend names every instance after its path, so ``dedup.py`` merges modules whose
+  bodies are equal up to the order of their items and the numbers of generated names.
+  Each replicated unit (a channel window, a tracker pair, a beam-sum lane) is then
+  synthesized once.
+* ``synth`` runs without ABC, flops are mapped with ``dfflibmap`` and logic with ``abc``
+  at the clock period, with a ``sg13g2_buf_4`` driver and a 6 fF load, so ABC buffers
+  high-fanout nets and sizes gates inside each module. Constants become tie cells.
+* ABC sees one module at a time, so it cannot buffer a net that crosses a module
+  boundary. OpenROAD reads the netlist flat, buffers the ports (``buffer_ports``) and
+  repairs fanout, slew and capacitance with ``repair_design``, without placement and with
+  the Liberty wire load. This stands in for the buffer trees of the layout flow.
+* ``sg13g2_lgcp_1``, ``sg13g2_sighold``, ``sg13g2_slgcp_1`` and ``sg13g2_dfrbp_2`` are
+  not used, as in the layout flow.
+
+Every run uses the slow corner, ``sg13g2_stdcell_slow_1p08V_125C.lib`` and the
+``*_slow_1p08V_125C.lib`` files of the SRAM macros.
+
+Constraints
+-----------
+
+``syn/lbf.sdc`` is written for the layout flow as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Clock ``clk_i``
+     - 15.625 ns (64 MHz), 0.25 ns setup and 0.1 ns hold uncertainty
+   * - Input delay, every input but ``clk_i``
+     - max 30% of the period (4.69 ns), min 0.2 ns
+   * - Output delay, every output
+     - max 30% of the period (4.69 ns), min 0.2 ns
+   * - Input drive
+     - ``sg13g2_buf_4``
+   * - Output load
+     - 10 fF
+
+There is no multicycle path and no false path.
+
+Timing
+------
+
+OpenSTA reads the repaired netlist with the same Liberty files, without wire parasitics
+and with an ideal clock. It reports the worst setup and hold slack, the total negative setup slack and
+the 20 worst setup paths (``setup_paths.txt``). Paths are grouped by where they start and
+end, and the table gives the worst slack between flops apart from the worst slack of a
+path that starts or ends at a port. In a unit run the port budgets of the SDC stand in for
+the neighbouring units, which is pessimistic where a port is driven straight by a flop.
+
+Only data pins are timed. Recovery and removal checks are switched off in ``sta.tcl``,
+because the reset tree is built by the layout flow, and before that the unbuffered reset
+net would dominate every recovery check. A flop's asynchronous reset is therefore not timed
+by ``make synth``.
+
+The figures are estimates before placement. Wires add delay beyond the wire load. ABC
+buffers a high-fanout net inside a module as a chain of small buffers rather than a tree,
+so a path that starts at such a net is several nanoseconds slower than it would be after
+layout, and the gates keep the sizes ABC chose.
+The hold figures include the hold times of the SRAM macro inputs, which the layout flow
+repairs with delay cells.
+
+Report
+------
+
+``report.py`` reads ``stat.json`` (Yosys), ``buffer.log`` (OpenROAD), ``timing.txt`` and
+``violations.txt`` (OpenSTA) of every run. A missing file, a value that does not parse, an
+unmapped cell or a latch fails the target with a non-zero exit. Flops are the
+``sg13g2_*df*`` cells and macros the ``RM_IHPSG13_*`` cells. Cells and area are counted
+before the fanout repair, whose buffers are given apart, and the area is the Liberty area
+of all cells and macros. Below the table the report groups the failing setup endpoints of
+each run by the module instances where their paths start and end, and lists the
+submodules of each run's top with their size, each counted once.
