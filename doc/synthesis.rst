@@ -36,8 +36,10 @@ constraints applied to their ports.
      - 128
 
 The whole block at 128 channels is not run. The four unit runs hold nearly all of its
-channel-dependent logic, and together they are larger than this machine's memory allows
-in one Yosys process.
+channel-dependent logic, about 3.7 million cells together. The fanout repair needs about
+3.7 GB for the one million cells of the 16-channel block, so a flat 128-channel block would
+need well over 15 GB in that step, more than a shared 24 GB machine can give one run. The
+units are therefore synthesized and timed one at a time.
 
 Flow
 ----
@@ -107,7 +109,10 @@ by ``make synth``.
 The figures are estimates before placement. Wires add delay beyond the wire load. ABC
 buffers a high-fanout net inside a module as a chain of small buffers rather than a tree,
 so a path that starts at such a net is several nanoseconds slower than it would be after
-layout, and the gates keep the sizes ABC chose.
+layout, and the gates keep the sizes ABC chose. ``repair_design`` without placement also
+leaves some very large nets above the fanout limit (a timebase bit that reaches every
+tracker of the 128-channel delay generator keeps a fanout of about 1,300). Both effects
+show as failing paths that start at a timebase input or flop and are not logic depth.
 The hold figures include the hold times of the SRAM macro inputs, which the layout flow
 repairs with delay cells.
 
