@@ -110,9 +110,11 @@ The figures are estimates before placement. Wires add delay beyond the wire load
 buffers a high-fanout net inside a module as a chain of small buffers rather than a tree,
 so a path that starts at such a net is several nanoseconds slower than it would be after
 layout, and the gates keep the sizes ABC chose. ``repair_design`` without placement also
-leaves some very large nets above the fanout limit (a timebase bit that reaches every
-tracker of the 128-channel delay generator keeps a fanout of about 1,300). Both effects
-show as failing paths that start at a timebase input or flop and are not logic depth.
+leaves nets of about 1,000 loads and more unbuffered. In the 128-channel runs a timebase
+bit keeps 1,288 tracker loads and a net of the aperture unit 1,024 pair inputs (about
+50 ns). Both effects show as failing paths that
+start at a high-fanout net and are not logic depth, so the failing paths of each run are
+read with their fanout column before the RTL is changed.
 The hold figures include the hold times of the SRAM macro inputs, which the layout flow
 repairs with delay cells.
 
