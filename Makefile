@@ -6,11 +6,7 @@ FILELIST := rtl/lbf.f
 VLT      := rtl/lint/verilator.vlt
 SIZES    := 128 16
 
-<<<<<<< HEAD
 .PHONY: all lint elab test regress synth formal mutants clean
-=======
-.PHONY: all lint elab test synth formal mutants clean
->>>>>>> synth
 
 all: lint elab test
 
@@ -32,10 +28,8 @@ elab:
 test:
 	python3 dv/run.py
 
-<<<<<<< HEAD
 regress:
 	python3 dv/run.py --list dv/tests.txt --list dv/regress.txt
-=======
 # One run at a time: the 128-channel runs need several GB each.
 SYNTH_RUNS := chbuf128:lbf_chbuf:128 delaygen128:lbf_delaygen:128 apod128:lbf_apod:128 \
               bfsum128:lbf_bfsum:128 top16:lbf_top:16
@@ -46,7 +40,6 @@ synth:
 	  syn/run.sh $$name $$top $$channels; \
 	done
 	python3 syn/report.py build/syn $(foreach run,$(SYNTH_RUNS),$(firstword $(subst :, ,$(run))))
->>>>>>> synth
 
 formal:
 	@mkdir -p build/formal
