@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""One-line RTL mutants: draw rows into table.tsv, or run them against their tests."""
+"""One-line RTL mutants: draw rows into table.tsv, or run them against their unit's tests."""
 
 import argparse
 import csv
@@ -8,14 +8,25 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-ROOT = Path(__file__).resolve().parents[2]
-TABLE = Path(__file__).resolve().parent / "table.tsv"
-UNITS = Path(__file__).resolve().parent / "units.tsv"
-EQY = Path(__file__).resolve().parent / "eqy"
-FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+TABLE = HERE / "table.tsv"
+RETIRED = HERE / "retired.tsv"
+UNITS = HERE / "units.tsv"
+WAIVED = HERE / "waived.txt"
+EQY = HERE / "eqy"
+WORK = ROOT / "build" / "mutants"
+FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "seed"]
+RETIRED_FIELDS = FIELDS + ["reason"]
+PER_UNIT = 6
+SELECT = "lbf_mutant_pkg::selected"
+
+sys.path.insert(0, str(ROOT / "dv"))
+from run import parse_list  # noqa: E402
 
 # Fixed operator list, tried in this order on the drawn line.
 OPERATORS = [
@@ -37,143 +48,592 @@ OPERATORS = [
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|last|first|busy|done|full|empty|count|ptr)\w*")
 
 
-def read_table():
-    if not TABLE.exists():
+# TABLES
+
+def read_tsv(path):
+    if not path.exists():
         return []
-    with open(TABLE) as handle:
+    with open(path) as handle:
         return list(csv.DictReader(handle, delimiter="\t"))
 
 
-def unit_tests():
-    rows = {}
-    for line in UNITS.read_text().splitlines():
-        if line.strip() and not line.startswith("#"):
-            pattern, test = line.split()
-            rows[pattern] = test
-    return rows
-
-
-def candidates(files):
-    lines = []
-    for path in files:
-        for number, text in enumerate((ROOT / path).read_text().splitlines(), 1):
-            code = text.split("//")[0]
-            if "assert" in code or "LBF_" in code or code.strip().startswith(("`", "import", "localparam", "parameter")):
-                continue
-            for pattern, replacement in OPERATORS:
-                if re.search(pattern, code):
-                    mutated = re.sub(pattern, replacement, code, count=1)
-                    if "<=" in pattern + replacement and "<=" in code and "if" not in code:
-                        continue
-                    kind = "control" if CONTROL.search(code) else "data"
-                    lines.append((path, number, kind, text, mutated + text[len(code):]))
-                    break
-    return lines
-
-
-def draw(count, seed, kind=None):
-    tests = unit_tests()
-    files = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl").glob("lbf_*.sv")
-                   if any(re.fullmatch(pat, p.name) for pat in tests))
-    rows = read_table()
-    taken = {(r["file"], r["line"]) for r in rows}
-    pool = [c for c in candidates(files) if (c[0], str(c[1])) not in taken]
-    listing = "\n".join(f"{i}" for i in range(len(pool)))
-    source = f"/tmp/lbf_mutant_seed_{seed}"
-    Path(source).write_bytes((str(seed) * 4096).encode())
-    order = subprocess.run(["shuf", f"--random-source={source}"], input=listing, text=True,
-                           capture_output=True, check=True).stdout.split()
-    picked = {"control": [], "data": []}
-    quota = {"control": count // 2, "data": count - count // 2} if kind is None else {kind: count}
-    for index in order:
-        path, number, line_kind, old, new = pool[int(index)]
-        if len(picked[line_kind]) < quota.get(line_kind, 0):
-            picked[line_kind].append((path, number, line_kind, old, new))
-    next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
-    for path, number, kind, old, new in picked["control"] + picked["data"]:
-        test = next(t for pat, t in tests.items() if re.fullmatch(pat, Path(path).name))
-        rows.append(dict(id=f"M{next_id:02d}", file=path, line=str(number), kind=kind,
-                         old=old.strip(), new=new.strip(), test=test))
-        next_id += 1
-    with open(TABLE, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+def write_tsv(path, rows, fields):
+    with open(path, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fields, delimiter="\t", lineterminator="\n", extrasaction="ignore")
         writer.writeheader()
         writer.writerows(rows)
 
 
-def run_one(row):
-    work = ROOT / "build" / "mutants" / row["id"]
-    shutil.rmtree(work, ignore_errors=True)
-    work.mkdir(parents=True)
-    for item in ("rtl", "dv", "Makefile"):
-        src = ROOT / item
-        (shutil.copytree if src.is_dir() else shutil.copy)(src, work / item)
-    target = work / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row["id"], "line gone"
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
-    lint = subprocess.run(["slang", "-q", "-f", "rtl/lbf.f", "--top", "lbf_top", "-G", "NUM_CHANNELS=16"],
-                          cwd=work, capture_output=True, text=True)
-    if lint.returncode != 0:
-        return row["id"], "does not build"
-    proc = subprocess.run([sys.executable, "dv/run.py", "--jobs", "1", row["test"]], cwd=work,
-                          capture_output=True, text=True)
-    log = proc.stdout
-    if "build failed" in log:
-        return row["id"], "does not build"
-    return row["id"], "killed" if proc.returncode != 0 else "SURVIVED"
+def read_units():
+    """File pattern to the ordered test list, or None for a file that is not drawn."""
+    units = []
+    for line in UNITS.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            pattern, tests = line.split(None, 1)
+            tests = tests.split("#")[0].split()
+            units.append((pattern, None if tests == ["-"] else tests))
+    return units
 
 
-def run(ids, jobs):
-    rows = [r for r in read_table() if not ids or r["id"] in ids]
+def tests_of(units, name):
+    for pattern, tests in units:
+        if re.fullmatch(pattern, name):
+            return tests
+    return None
+
+
+def logic_files():
+    """Every module file of rtl/, packages and include files left out."""
+    return sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl").glob("lbf_*.sv")
+                  if not p.name.endswith("_pkg.sv") and re.search(r"^\s*module\b", p.read_text(), re.M))
+
+
+def relocate(rows):
+    """Moves a row whose line moved, and returns the rows whose text is gone or not unique."""
+    gone = []
+    for row in rows:
+        path = ROOT / row["file"]
+        lines = [t.strip() for t in path.read_text().splitlines()] if path.exists() else []
+        index = int(row["line"]) - 1
+        if index < len(lines) and lines[index] == row["old"]:
+            continue
+        hits = [i for i, text in enumerate(lines) if text == row["old"]]
+        if len(hits) == 1:
+            row["line"] = str(hits[0] + 1)
+        else:
+            gone.append((row, "line gone" if not hits else "line not unique"))
+    return gone
+
+
+# DRAW
+
+def candidates(path):
+    lines = []
+    inactive = []
+    open_assertion = 0
+    for number, text in enumerate((ROOT / path).read_text().splitlines(), 1):
+        code = text.split("//")[0]
+
+        # Assertions are checks, not logic, over as many lines as their brackets span.
+        depth = code.count("(") - code.count(")")
+        if open_assertion or "assert" in code or "LBF_" in code or re.search(r"\|->|\|=>|##|\$past|\$stable", code):
+            open_assertion = max(0, open_assertion + depth)
+            continue
+        directive = code.strip().split()
+        if directive and directive[0] in ("`ifdef", "`ifndef"):
+            inactive.append(directive[0] == "`ifdef")
+            continue
+        if directive and directive[0] == "`else" and inactive:
+            inactive[-1] = not inactive[-1]
+            continue
+        if directive and directive[0] == "`endif" and inactive:
+            inactive.pop()
+            continue
+        # Macro-only branches are not simulated.
+        if any(inactive) or code.rstrip().endswith("\\"):
+            continue
+        if "assert" in code or "LBF_" in code or code.strip().startswith(("`", "import", "localparam", "parameter")):
+            continue
+        for pattern, replacement in OPERATORS:
+            if re.search(pattern, code):
+                mutated = re.sub(pattern, replacement, code, count=1)
+                if "<=" in pattern + replacement and "<=" in code and "if" not in code:
+                    continue
+                kind = "control" if CONTROL.search(code) else "data"
+                lines.append((path, number, kind, text.strip(), (mutated + text[len(code):]).strip()))
+                break
+    return lines
+
+
+def draw(seed, skip):
+    units = read_units()
+    rows = read_tsv(TABLE)
+    retired = read_tsv(RETIRED)
+    results = {r["id"]: r for r in read_tsv(WORK / "results.tsv")}
+
+    # Rows that left the table are kept in retired.tsv with their reason.
+    leaving = relocate(rows)
+    leaving += [(r, "does not build") for r in rows if results.get(r["id"], {}).get("verdict") == "not built"]
+    for row, reason in leaving:
+        rows.remove(row)
+        retired.append(dict(row, reason=reason))
+
+    taken = {(r["file"], r["line"]) for r in rows}
+    used = {(r["file"], r["old"]) for r in rows + retired}
+    files = [f for f in logic_files() if tests_of(units, Path(f).name)
+             and not (skip and re.fullmatch(skip, Path(f).name))]
+    pool = [c for f in files for c in candidates(f)
+            if (c[0], str(c[1])) not in taken and (c[0], c[3]) not in used]
+    listing = "\n".join(str(i) for i in range(len(pool)))
+    source = WORK / f"seed_{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((str(seed) * 4096).encode())
+    order = subprocess.run(["shuf", f"--random-source={source}"], input=listing, text=True,
+                           capture_output=True, check=True).stdout.split()
+
+    # Half control where the file has control lines, six rows a file in all.
+    shuffled = [pool[int(i)] for i in order]
+    next_id = max((int(r["id"][1:]) for r in rows + retired), default=0) + 1
+    for path in files:
+        own = [r for r in rows if r["file"] == path]
+        need = PER_UNIT - len(own)
+        if need <= 0:
+            continue
+        mine = [c for c in shuffled if c[0] == path]
+        control = [c for c in mine if c[2] == "control"]
+        data = [c for c in mine if c[2] == "data"]
+        want_control = max(0, PER_UNIT // 2 - sum(r["kind"] == "control" for r in own))
+        picked = control[:min(want_control, need)]
+        picked += data[:need - len(picked)]
+        picked += [c for c in control if c not in picked][:need - len(picked)]
+        picked.sort(key=lambda c: mine.index(c))
+        for path_, number, kind, old, new in picked:
+            rows.append(dict(id=f"M{next_id:02d}", file=path_, line=str(number), kind=kind,
+                             old=old, new=new, test="-", seed=str(seed)))
+            next_id += 1
+        if len(own) + len(picked) < PER_UNIT:
+            print(f"{path}: only {len(own) + len(picked)} lines can be drawn")
+    write_tsv(TABLE, rows, FIELDS)
+    if retired:
+        write_tsv(RETIRED, retired, RETIRED_FIELDS)
+    for row, reason in leaving:
+        print(f"{row['id']} left the table: {reason}")
+    print(f"{len(rows)} rows")
+
+
+# SCHEMA
+
+def groups(code):
+    """Bracket pairs of a line of code, as (open, close, char)."""
+    stack, pairs = [], []
+    for i, ch in enumerate(code):
+        if ch in "([{":
+            stack.append(i)
+        elif ch in ")]}":
+            if not stack:
+                return None
+            pairs.append((stack.pop(), i, code[i]))
+    return None if stack else pairs
+
+
+def top_level(code, start, end, pairs):
+    """Positions in code[start:end] that are not inside a nested bracket."""
+    inner = [(o, c) for (o, c, _) in pairs if start <= o and c < end]
+    return [i for i in range(start, end) if not any(o <= i <= c for (o, c) in inner)]
+
+
+def assignment_end(code, positions, statement):
+    """End of the first assignment operator among positions, or None.
+
+    Only a statement has a nonblocking assignment, inside brackets <= compares.
+    """
+    for i in positions:
+        if code[i] != "=":
+            continue
+        before = code[i - 1] if i else ""
+        after = code[i + 1] if i + 1 < len(code) else ""
+        if after == "=" or before in "=!>" or (before == "<" and not statement):
+            continue
+        return i + 1
+    return None
+
+
+def span(old, new):
+    """Smallest expression of old that holds the change, as (start, end) in old and new."""
+    code = old.split("//")[0]
+    prefix = 0
+    while prefix < min(len(old), len(new)) and old[prefix] == new[prefix]:
+        prefix += 1
+    suffix = 0
+    while suffix < min(len(old), len(new)) - prefix and old[-1 - suffix] == new[-1 - suffix]:
+        suffix += 1
+    first, last = prefix, len(old) - suffix
+    if last > len(code.rstrip()):
+        return None
+    pairs = groups(code)
+    if pairs is None:
+        return None
+    around = [p for p in pairs if p[0] < first and last <= p[1]]
+    if re.search(r"\bgenvar\b", code):
+        return None
+    if around:
+        opening, closing, char = max(around, key=lambda p: p[0])
+        start, end = opening + 1, closing
+        # A cast width is a constant.
+        if char == "(" and code[closing + 1:closing + 2] == "'":
+            return None
+        if char == "{":
+            separators = ","
+        elif char == "[":
+            level = top_level(code, start, end, pairs)
+            separators = "," if any(code[i] == "?" for i in level) else ",:"
+        else:
+            separators = ",;"
+    else:
+        start, end, separators = 0, len(code), ";"
+    level = top_level(code, start, end, pairs)
+    cuts = [i for i in level if code[i] in separators]
+    if char_plus_minus_range(code, cuts):
+        return None
+    left = max([start - 1] + [i for i in cuts if i < first]) + 1
+    right = min([end] + [i for i in cuts if i >= last])
+    if not around and right == len(code):
+        return None
+    assign = assignment_end(code, [i for i in level if left <= i < first], not around)
+    if assign is not None:
+        left = assign
+    elif not around:
+        return None
+    if any(i for i in level if first <= i < last and code[i] in separators):
+        return None
+    while left < right and code[left] == " ":
+        left += 1
+    while right > left and code[right - 1] == " ":
+        right -= 1
+    if not left <= first or not last <= right:
+        return None
+    return left, right, right + len(new) - len(old)
+
+
+def char_plus_minus_range(code, cuts):
+    """True where a cut is part of an indexed part select (+: or -:)."""
+    return any(code[i] == ":" and i and code[i - 1] in "+-" for i in cuts)
+
+
+def schema_line(row, text):
+    """The mutated line in schema form, or None where the line cannot take one."""
+    indent = text[: len(text) - len(text.lstrip())]
+    found = span(row["old"], row["new"])
+    if found is None:
+        return None
+    left, right, right_new = found
+    old, new = row["old"], row["new"]
+    number = int(row["id"][1:])
+    choice = f"(({SELECT} == {number}) ? ({new[left:right_new]}) : ({old[left:right]}))"
+    return indent + old[:left] + choice + old[right:]
+
+
+SELECT_LINE = f'  initial void\'($value$plusargs("mutant=%d", {SELECT}));\n'
+
+
+def copy_tree(target):
+    shutil.rmtree(target, ignore_errors=True)
+    target.mkdir(parents=True)
+    for item in ("rtl", "dv"):
+        shutil.copytree(ROOT / item, target / item)
+    (target / "rtl" / "lbf_mutant_pkg.sv").write_text(
+        "// Mutant selector of the test copy, set by +mutant=<number>.\n"
+        "package lbf_mutant_pkg;\n  int unsigned selected = 0;\nendpackage\n")
+
+
+def apply(target, rows, schema):
+    """Writes the mutants into the copy at target, in schema form or plain."""
+    by_file = {}
+    for row in rows:
+        by_file.setdefault(row["file"], []).append(row)
+    for path, own in by_file.items():
+        lines = (target / path).read_text().splitlines(keepends=True)
+        for row in own:
+            index = int(row["line"]) - 1
+            text = lines[index].rstrip("\n")
+            line = schema_line(row, text) if schema else text[: len(text) - len(text.lstrip())] + row["new"]
+            lines[index] = line + "\n"
+        if schema:
+            last = max(i for i, t in enumerate(lines) if t.startswith("endmodule"))
+            lines.insert(last, SELECT_LINE)
+        (target / path).write_text("".join(lines))
+
+
+def add_package(target, test):
+    """Puts the selector package ahead of the test's file list."""
+    filelist = target / test["filelist"]
+    filelist.write_text("rtl/lbf_mutant_pkg.sv\n" + filelist.read_text())
+
+
+# RUN
+
+def sh(cmd, cwd, log, timeout):
+    with open(log, "a") as out:
+        out.write(f"$ {cmd}\n")
+        out.flush()
+        try:
+            proc = subprocess.run(cmd, shell=True, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=timeout, env=dict(os.environ, LBF_ROOT=str(cwd)))
+        except subprocess.TimeoutExpired:
+            out.write("TIME-OUT\n")
+            return None
+    return proc.returncode
+
+
+def build(target, test, log, threads):
+    cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
+           f"--x-assign unique --x-initial unique -O2 -j {threads} "
+           f"-f {test['filelist']} rtl/lint/verilator.vlt --top-module {test['top']} "
+           f"{test['options']} -Mdir obj -o sim")
+    code = sh(cmd, target, log, 3600)
+    return target / "obj" / "sim" if code == 0 else None
+
+
+def prepare(target, test, log):
+    work = target / "build" / "tests" / test["name"]
+    work.mkdir(parents=True, exist_ok=True)
+    if test["prep"] and sh(test["prep"], target, log, 1800) != 0:
+        return False
+    return True
+
+
+def simulate(target, test, sim, mutant, timeout):
+    """Runs one simulation and its check in a fresh copy of the prepared test folder."""
+    run_root = target / "runs" / str(mutant)
+    shutil.rmtree(run_root, ignore_errors=True)
+    shutil.copytree(target / "dv", run_root / "dv")
+    work = run_root / "build" / "tests" / test["name"]
+    shutil.copytree(target / "build" / "tests" / test["name"], work)
+    log = work / "log.txt"
+    log.write_text("")
+    start = time.time()
+    plus = test["plusargs"].replace("{work}", str(work))
+    code = sh(f"{sim} +verilator+rand+reset+2 +verilator+seed+1 {plus} +mutant={mutant}", work, log, timeout)
+    verdict = "passed"
+    if code is None:
+        verdict = "time-out"
+    elif code != 0 or "TEST PASSED" not in log.read_text():
+        verdict = "failed"
+    elif test["check"]:
+        check = sh(test["check"].replace("{work}", str(work)), run_root, log, timeout)
+        verdict = "time-out" if check is None else "failed" if check else "passed"
+    seconds = time.time() - start
+    if verdict != "time-out" and mutant != 0:
+        shutil.rmtree(run_root, ignore_errors=True)
+    return verdict, seconds
+
+
+def build_key(test):
+    return test["filelist"], test["top"], test["options"]
+
+
+class Bench:
+    """One copy of the RTL and one model for tests that share a build, holding a set of mutants."""
+
+    def __init__(self, tests, rows, schema, name, threads):
+        self.tests, self.schema, self.threads = tests, schema, threads
+        self.test = tests[0]
+        self.target = WORK / name
+        self.sim = None
+        self.failed = {}
+        self.base_seconds = {}
+        self.broken = {}
+        self.rows = []
+        for row in rows:
+            text = (ROOT / row["file"]).read_text().splitlines()[int(row["line"]) - 1]
+            if schema and schema_line(row, text) is None:
+                self.failed[row["id"]] = "no schema form"
+            else:
+                self.rows.append(row)
+
+    def make(self):
+        self.target.parent.mkdir(parents=True, exist_ok=True)
+        log = self.target.parent / f"{self.target.name}.log"
+        log.write_text("")
+        for _ in range(4):
+            copy_tree(self.target)
+            add_package(self.target, self.test)
+            apply(self.target, self.rows, self.schema)
+            self.sim = build(self.target, self.test, log, self.threads)
+            if self.sim or not self.schema:
+                break
+            # A line that does not take a run-time choice falls back to a plain copy.
+            text = log.read_text()
+            bad = [r for r in self.rows if re.search(rf"{re.escape(r['file'])}:{r['line']}:", text)]
+            if not bad:
+                break
+            for row in bad:
+                self.rows.remove(row)
+                self.failed[row["id"]] = "no schema form"
+        if self.sim is None:
+            for row in self.rows:
+                self.failed[row["id"]] = "build"
+            return
+        for test in self.tests:
+            if not prepare(self.target, test, log):
+                self.broken[test["name"]] = "prep"
+            elif self.schema:
+                verdict, seconds = simulate(self.target, test, self.sim, 0, 3600)
+                self.base_seconds[test["name"]] = seconds
+                if verdict != "passed":
+                    self.broken[test["name"]] = "unmutated copy fails"
+
+    def timeout(self, name):
+        return max(120.0, 4 * self.base_seconds.get(name, 900))
+
+
+def run(ids, jobs, threads):
+    units = read_units()
+    tests = {t["name"]: t for path in ("tests.txt", "regress.txt") for t in parse_list(ROOT / "dv" / path)}
+    rows = [r for r in read_tsv(TABLE) if not ids or r["id"] in ids]
     if not rows:
         sys.exit("mutant table is empty")
+    verdicts, killer = {}, {}
+    moved = relocate(rows)
+    for row, reason in moved:
+        verdicts[row["id"]] = f"not run ({reason})"
+    live = [r for r in rows if r["id"] not in verdicts]
+    plan = {}
+    for row in live:
+        names = tests_of(units, Path(row["file"]).name)
+        if not names or any(n not in tests for n in names):
+            verdicts[row["id"]] = "not run (no test)"
+            continue
+        plan[row["id"]] = names
+    live = [r for r in live if r["id"] in plan]
+
+    # Schema copies, one per test, each holding every mutant that runs the test.
+    started = time.time()
+    order = []
+    for row in live:
+        for name in plan[row["id"]]:
+            if name not in order:
+                order.append(name)
+    shared = {}
+    for name in order:
+        shared.setdefault(build_key(tests[name]), []).append(tests[name])
+    benches = {}
+    for index, group in enumerate(shared.values()):
+        names = [t["name"] for t in group]
+        own = [r for r in live if any(n in plan[r["id"]] for n in names)]
+        bench = Bench(group, own, True, f"schema_{names[0]}", threads)
+        for name in names:
+            benches[name] = bench
     with ThreadPoolExecutor(jobs) as pool:
-        results = list(pool.map(run_one, rows))
+        list(pool.map(lambda b: b.make(), set(benches.values())))
+    built = time.time()
+
+    def mutant_job(row):
+        state = "survived"
+        for name in plan[row["id"]]:
+            bench = benches[name]
+            reason = bench.broken.get(name) or bench.failed.get(row["id"])
+            if reason and reason != "no schema form":
+                return row, f"not run ({reason})", None
+            if bench.sim is None or reason:
+                return row, "fallback", None
+            verdict, _ = simulate(bench.target, tests[name], bench.sim, int(row["id"][1:]), bench.timeout(name))
+            if verdict == "failed":
+                return row, "killed", name
+            if verdict == "time-out":
+                state = "time-out"
+        return row, state, None
+
+    with ThreadPoolExecutor(jobs) as pool:
+        outcome = list(pool.map(mutant_job, live))
+    schema_done = time.time()
+
+    # Survivors and lines without a schema form run on a plain one-line copy.
+    def plain_job(row):
+        state = "survived"
+        groups_of = {}
+        for name in plan[row["id"]]:
+            groups_of.setdefault(build_key(tests[name]), []).append(tests[name])
+        for group in groups_of.values():
+            bench = Bench(group, [row], False, f"plain_{row['id']}_{group[0]['name']}", threads)
+            bench.make()
+            if bench.sim is None:
+                return row, "not built", None
+            for test in group:
+                if test["name"] in bench.broken:
+                    return row, f"not run ({bench.broken[test['name']]})", None
+                limit = benches[test["name"]].timeout(test["name"])
+                verdict, _ = simulate(bench.target, test, bench.sim, 0, limit)
+                if verdict == "failed":
+                    return row, "killed", test["name"]
+                if verdict == "time-out":
+                    state = "time-out"
+        return row, state, None
+
+    again = [row for (row, state, _) in outcome if state in ("survived", "fallback")]
+    for row, state, name in outcome:
+        if state not in ("survived", "fallback"):
+            verdicts[row["id"]] = {"killed": "killed", "time-out": "not run (time-out)"}.get(state, state)
+            killer[row["id"]] = name
+    with ThreadPoolExecutor(jobs) as pool:
+        for row, state, name in pool.map(plain_job, again):
+            verdicts[row["id"]] = {"killed": "killed", "survived": "survived",
+                                   "time-out": "not run (time-out)"}.get(state, state)
+            killer[row["id"]] = name
+    plain_done = time.time()
 
     # A survivor with an equivalence proof in eqy/ counts only if the proof passes.
-    provable = [m for (m, v) in results if v == "SURVIVED" and (EQY / f"{m}.eqy").exists()]
+    provable = [m for m, v in verdicts.items() if v == "survived" and (EQY / f"{m}.eqy").exists()]
     if provable:
         proof = subprocess.run([sys.executable, str(EQY / "prove.py"), "--jobs", str(jobs), *provable],
                                cwd=ROOT, capture_output=True, text=True)
         print(proof.stdout, end="")
-        proved = {line.split()[0] for line in proof.stdout.splitlines() if " PROVED " in f"{line} "}
-        results = [(m, "proved equivalent" if m in proved else v) for (m, v) in results]
-    killed = survived = equivalent = 0
-    for (mutant, verdict), row in zip(results, rows):
-        print(f"{mutant}  {verdict:17} {row['test']:28} {row['file']}:{row['line']}")
-        killed += verdict == "killed"
-        survived += verdict == "SURVIVED"
-        equivalent += verdict == "proved equivalent"
-    waived = {line.split()[0] for line in (Path(__file__).parent / "waived.txt").read_text().splitlines()
+        for line in proof.stdout.splitlines():
+            if " PROVED " in f"{line} ":
+                verdicts[line.split()[0]] = "proved equivalent"
+                killer[line.split()[0]] = "eqy"
+    waived = {line.split()[0] for line in WAIVED.read_text().splitlines()
               if line.strip() and not line.startswith("#")}
-    unwaived = [m for (m, v) in results if v == "SURVIVED" and m not in waived]
-    gone = [m for (m, v) in results if v in ("does not build", "line gone")]
-    other = [m for (m, v) in results if v not in ("killed", "SURVIVED", "proved equivalent", "does not build", "line gone")]
-    print(f"{killed} killed, {equivalent} proved equivalent, {survived} survived "
-          f"({len(unwaived)} not waived), {len(gone)} do not build, {len(other)} not run")
-    return 1 if unwaived or other else 0
+    for mutant, verdict in verdicts.items():
+        if verdict == "survived" and mutant in waived:
+            verdicts[mutant] = "waived"
+            killer[mutant] = "waived"
+    finished = time.time()
+
+    # REPORT
+    lines = []
+    for row in rows:
+        verdict = verdicts[row["id"]]
+        print(f"{row['id']}  {verdict:24} {killer.get(row['id']) or '-':24} {row['file']}:{row['line']}")
+        lines.append(dict(id=row["id"], verdict=verdict, test=killer.get(row["id"]) or "-"))
+    WORK.mkdir(parents=True, exist_ok=True)
+    with open(WORK / "results.tsv", "w") as handle:
+        handle.write("id\tverdict\ttest\n")
+        handle.writelines(f"{r['id']}\t{r['verdict']}\t{r['test']}\n" for r in lines)
+
+    columns = ["killed", "proved equivalent", "waived", "survived", "not built", "not run"]
+    table = {}
+    for row in rows:
+        unit = Path(row["file"]).stem
+        verdict = verdicts[row["id"]]
+        key = "not run" if verdict.startswith("not run") else verdict
+        table.setdefault(unit, dict.fromkeys(columns, 0))[key] += 1
+    for row in read_tsv(RETIRED):
+        if row["reason"] == "does not build" and (not ids or row["id"] in ids):
+            table.setdefault(Path(row["file"]).stem, dict.fromkeys(columns, 0))["not built"] += 1
+    header = "| Unit | Killed | Proved equivalent | Waived | Survived | Not built | Not run |"
+    print()
+    print(header)
+    print("|---|---|---|---|---|---|---|")
+    totals = dict.fromkeys(columns, 0)
+    for unit in sorted(table):
+        print(f"| `{unit}` | " + " | ".join(str(table[unit][c]) for c in columns) + " |")
+        for c in columns:
+            totals[c] += table[unit][c]
+    print("| all | " + " | ".join(str(totals[c]) for c in columns) + " |")
+    print()
+    print(f"schema builds {built - started:.0f} s, schema runs {schema_done - built:.0f} s, "
+          f"plain reruns {plain_done - schema_done:.0f} s, proofs {finished - plain_done:.0f} s, "
+          f"{jobs} jobs")
+    bad = totals["survived"] + totals["not run"] + sum(v == "not built" for v in verdicts.values())
+    return 1 if bad else 0
 
 
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw_cmd = sub.add_parser("draw")
-    draw_cmd.add_argument("--count", type=int, default=30)
-    draw_cmd.add_argument("--seed", type=int, default=20261220)
-    draw_cmd.add_argument("--kind", choices=["control", "data"])
+    draw_cmd.add_argument("--seed", type=int, required=True)
+    draw_cmd.add_argument("--skip", help="file name pattern left out of this draw")
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("ids", nargs="*")
-    run_cmd.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_cmd.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
+    run_cmd.add_argument("--threads", type=int, default=2, help="Verilator build threads per copy")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count, args.seed, args.kind)
+        draw(args.seed, args.skip)
         return 0
-    return run(args.ids, args.jobs)
+    return run(args.ids, args.jobs, args.threads)
 
 
 if __name__ == "__main__":
