@@ -254,7 +254,8 @@ def span(old, new):
     if pairs is None:
         return None
     around = [p for p in pairs if p[0] < first and last <= p[1]]
-    if re.search(r"\bgenvar\b", code):
+    # Generate loops and named generate blocks take constants only.
+    if re.search(r"\bgenvar\b|\bbegin\s*:", code):
         return None
     if around:
         opening, closing, char = max(around, key=lambda p: p[0])
@@ -586,10 +587,11 @@ def run(ids, jobs, threads):
         verdict = verdicts[row["id"]]
         print(f"{row['id']}  {verdict:24} {killer.get(row['id']) or '-':24} {row['file']}:{row['line']}")
         lines.append(dict(id=row["id"], verdict=verdict, test=killer.get(row["id"]) or "-"))
+    # Results of earlier runs of other rows are kept, so that a draw sees every row not built.
     WORK.mkdir(parents=True, exist_ok=True)
-    with open(WORK / "results.tsv", "w") as handle:
-        handle.write("id\tverdict\ttest\n")
-        handle.writelines(f"{r['id']}\t{r['verdict']}\t{r['test']}\n" for r in lines)
+    kept = {r["id"]: r for r in read_tsv(WORK / "results.tsv")}
+    kept.update({r["id"]: r for r in lines})
+    write_tsv(WORK / "results.tsv", list(kept.values()), ["id", "verdict", "test"])
 
     columns = ["killed", "proved equivalent", "waived", "survived", "not built", "not run"]
     table = {}

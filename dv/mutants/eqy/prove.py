@@ -11,13 +11,16 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 TABLE = HERE.parent / "table.tsv"
 
+sys.path.insert(0, str(HERE.parent))
+from mutants import relocate  # noqa: E402
+
 
 def mutate(row, work):
     # The gate side reads the mutated copy written here.
+    if relocate([row]):
+        sys.exit(f"{row['id']}: the line of {row['file']} is gone or not unique")
     lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        sys.exit(f"{row['id']}: line {row['line']} of {row['file']} no longer matches the table")
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     work.mkdir(parents=True, exist_ok=True)
