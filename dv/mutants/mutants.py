@@ -564,7 +564,8 @@ def run(ids, jobs, threads):
     plain_done = time.time()
 
     # A survivor with an equivalence proof in eqy/ counts only if the proof passes.
-    provable = [m for m, v in verdicts.items() if v == "survived" and (EQY / f"{m}.eqy").exists()]
+    provable = [m for m, v in verdicts.items()
+                if v == "survived" and ((EQY / f"{m}.eqy").exists() or any(EQY.glob(f"{m}_*.eqy")))]
     if provable:
         proof = subprocess.run([sys.executable, str(EQY / "prove.py"), "--jobs", str(jobs), *provable],
                                cwd=ROOT, capture_output=True, text=True)

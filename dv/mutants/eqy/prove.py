@@ -27,6 +27,10 @@ def mutate(row, work):
     (work / Path(row["file"]).name).write_text("".join(lines))
 
 
+def configs(mutant):
+    return sorted(HERE.glob(f"{mutant}.eqy")) + sorted(HERE.glob(f"{mutant}_*.eqy"))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*")
@@ -35,21 +39,25 @@ def main():
 
     with open(TABLE) as handle:
         rows = {r["id"]: r for r in csv.DictReader(handle, delimiter="\t")}
-    ids = args.ids or sorted(p.stem for p in HERE.glob("*.eqy"))
+    ids = args.ids or sorted({p.stem.split("_")[0] for p in HERE.glob("*.eqy")})
 
+    # A mutant with several configurations (one per parameter set) is proved if all pass.
     failed = 0
     for mutant in ids:
         work = ROOT / "build" / "mutants" / "eqy" / mutant
         mutate(rows[mutant], work)
-        proc = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", str(work / "eqy"),
-                               str(HERE / f"{mutant}.eqy")],
-                              cwd=ROOT, capture_output=True, text=True)
-        (work / "eqy.log").write_text(proc.stdout + proc.stderr)
-        marks = [m for m in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR") if (work / "eqy" / m).exists()]
-        verdict = marks[0] if marks else "ERROR"
-        proved = proc.returncode == 0 and verdict == "PASS"
+        verdicts = []
+        for config in configs(mutant):
+            out = work / config.stem
+            proc = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", str(out / "eqy"), str(config)],
+                                  cwd=ROOT, capture_output=True, text=True)
+            (out / "eqy.log").write_text(proc.stdout + proc.stderr)
+            marks = [m for m in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR") if (out / "eqy" / m).exists()]
+            verdicts.append(marks[0] if proc.returncode == 0 and marks else "ERROR" if not marks else marks[0])
+        proved = bool(verdicts) and all(v == "PASS" for v in verdicts)
         failed += not proved
-        print(f"{mutant}  {'PROVED' if proved else verdict:8} {work / 'eqy.log'}")
+        shown = "PROVED" if proved else next((v for v in verdicts if v != "PASS"), "NO CONFIG")
+        print(f"{mutant}  {shown:8} {work}")
     print(f"{len(ids) - failed} passed, {failed} failed")
     return 1 if failed else 0
 
