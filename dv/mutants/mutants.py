@@ -6,6 +6,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -357,13 +358,16 @@ def sh(cmd, cwd, log, timeout):
     with open(log, "a") as out:
         out.write(f"$ {cmd}\n")
         out.flush()
+        # The command runs in its own process group, so that a time-out ends the simulator too.
+        proc = subprocess.Popen(cmd, shell=True, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                env=dict(os.environ, LBF_ROOT=str(cwd)), start_new_session=True)
         try:
-            proc = subprocess.run(cmd, shell=True, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout, env=dict(os.environ, LBF_ROOT=str(cwd)))
+            return proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
             out.write("TIME-OUT\n")
             return None
-    return proc.returncode
 
 
 def build(target, test, log, threads):
@@ -465,7 +469,8 @@ class Bench:
                     self.broken[test["name"]] = "unmutated copy fails"
 
     def timeout(self, name):
-        return max(120.0, 4 * self.base_seconds.get(name, 900))
+        # A mutant that stalls a test runs to the testbench watchdog, far beyond a passing run.
+        return max(1200.0, 20 * self.base_seconds.get(name, 900))
 
 
 def run(ids, jobs, threads):
@@ -490,6 +495,12 @@ def run(ids, jobs, threads):
 
     # Schema copies, one per test, each holding every mutant that runs the test.
     started = time.time()
+
+    # The proofs do not depend on the simulations, so they run alongside them on one job.
+    provable = [r["id"] for r in live if (EQY / f"{r['id']}.eqy").exists() or any(EQY.glob(f"{r['id']}_*.eqy"))]
+    prover = ThreadPoolExecutor(1)
+    proofs = prover.submit(subprocess.run, [sys.executable, str(EQY / "prove.py"), "--jobs", "2", *provable],
+                           cwd=ROOT, capture_output=True, text=True) if provable else None
     order = []
     for row in live:
         for name in plan[row["id"]]:
@@ -525,8 +536,13 @@ def run(ids, jobs, threads):
                 state = "time-out"
         return row, state, None
 
+    def logged(row):
+        result = mutant_job(row)
+        print(f"{row['id']}  schema: {result[1]}", flush=True)
+        return result
+
     with ThreadPoolExecutor(jobs) as pool:
-        outcome = list(pool.map(mutant_job, live))
+        outcome = list(pool.map(logged, live))
     schema_done = time.time()
 
     # Survivors and lines without a schema form run on a plain one-line copy.
@@ -564,16 +580,13 @@ def run(ids, jobs, threads):
     plain_done = time.time()
 
     # A survivor with an equivalence proof in eqy/ counts only if the proof passes.
-    provable = [m for m, v in verdicts.items()
-                if v == "survived" and ((EQY / f"{m}.eqy").exists() or any(EQY.glob(f"{m}_*.eqy")))]
-    if provable:
-        proof = subprocess.run([sys.executable, str(EQY / "prove.py"), "--jobs", str(jobs), *provable],
-                               cwd=ROOT, capture_output=True, text=True)
-        print(proof.stdout, end="")
-        for line in proof.stdout.splitlines():
-            if " PROVED " in f"{line} ":
-                verdicts[line.split()[0]] = "proved equivalent"
-                killer[line.split()[0]] = "eqy"
+    report = proofs.result().stdout if proofs else ""
+    print(report, end="")
+    proved = {line.split()[0] for line in report.splitlines() if " PROVED " in f"{line} "}
+    for mutant, verdict in verdicts.items():
+        if verdict == "survived" and mutant in proved:
+            verdicts[mutant] = "proved equivalent"
+            killer[mutant] = "eqy"
     waived = {line.split()[0] for line in WAIVED.read_text().splitlines()
               if line.strip() and not line.startswith("#")}
     for mutant, verdict in verdicts.items():
@@ -616,7 +629,7 @@ def run(ids, jobs, threads):
     print("| all | " + " | ".join(str(totals[c]) for c in columns) + " |")
     print()
     print(f"schema builds {built - started:.0f} s, schema runs {schema_done - built:.0f} s, "
-          f"plain reruns {plain_done - schema_done:.0f} s, proofs {finished - plain_done:.0f} s, "
+          f"plain reruns {plain_done - schema_done:.0f} s, then proofs {finished - plain_done:.0f} s, "
           f"{jobs} jobs")
     bad = totals["survived"] + totals["not run"] + sum(v == "not built" for v in verdicts.values())
     return 1 if bad else 0

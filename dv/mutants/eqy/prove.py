@@ -4,6 +4,7 @@
 import argparse
 import csv
 import subprocess
+from concurrent.futures import ThreadPoolExecutor
 import sys
 from pathlib import Path
 
@@ -27,6 +28,18 @@ def mutate(row, work):
     (work / Path(row["file"]).name).write_text("".join(lines))
 
 
+def prove(mutant, config):
+    out = ROOT / "build" / "mutants" / "eqy" / mutant / config.stem
+    out.mkdir(parents=True, exist_ok=True)
+    proc = subprocess.run(["eqy", "-f", "-j", "1", "-d", str(out / "eqy"), str(config)],
+                          cwd=ROOT, capture_output=True, text=True)
+    (out / "eqy.log").write_text(proc.stdout + proc.stderr)
+    marks = [m for m in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR") if (out / "eqy" / m).exists()]
+    if not marks or (marks[0] == "PASS" and proc.returncode != 0):
+        return "ERROR"
+    return marks[0]
+
+
 def configs(mutant):
     return sorted(HERE.glob(f"{mutant}.eqy")) + sorted(HERE.glob(f"{mutant}_*.eqy"))
 
@@ -34,7 +47,7 @@ def configs(mutant):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=2, help="proofs run side by side")
     args = parser.parse_args()
 
     with open(TABLE) as handle:
@@ -42,22 +55,18 @@ def main():
     ids = args.ids or sorted({p.stem.split("_")[0] for p in HERE.glob("*.eqy")})
 
     # A mutant with several configurations (one per parameter set) is proved if all pass.
+    for mutant in ids:
+        mutate(rows[mutant], ROOT / "build" / "mutants" / "eqy" / mutant)
+    runs = [(m, c) for m in ids for c in configs(m)]
+    with ThreadPoolExecutor(args.jobs) as pool:
+        verdicts = dict(zip(runs, pool.map(lambda run: prove(*run), runs)))
     failed = 0
     for mutant in ids:
-        work = ROOT / "build" / "mutants" / "eqy" / mutant
-        mutate(rows[mutant], work)
-        verdicts = []
-        for config in configs(mutant):
-            out = work / config.stem
-            proc = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", str(out / "eqy"), str(config)],
-                                  cwd=ROOT, capture_output=True, text=True)
-            (out / "eqy.log").write_text(proc.stdout + proc.stderr)
-            marks = [m for m in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR") if (out / "eqy" / m).exists()]
-            verdicts.append(marks[0] if proc.returncode == 0 and marks else "ERROR" if not marks else marks[0])
-        proved = bool(verdicts) and all(v == "PASS" for v in verdicts)
+        own = [v for (m, _), v in verdicts.items() if m == mutant]
+        proved = bool(own) and all(v == "PASS" for v in own)
         failed += not proved
-        shown = "PROVED" if proved else next((v for v in verdicts if v != "PASS"), "NO CONFIG")
-        print(f"{mutant}  {shown:8} {work}")
+        shown = "PROVED" if proved else next((v for v in own if v != "PASS"), "NO CONFIG")
+        print(f"{mutant}  {shown:8} {ROOT / 'build' / 'mutants' / 'eqy' / mutant}")
     print(f"{len(ids) - failed} passed, {failed} failed")
     return 1 if failed else 0
 
