@@ -370,11 +370,12 @@ def sh(cmd, cwd, log, timeout):
             return None
 
 
-def build(target, test, log, threads):
+def build(target, test, log, threads, quick):
+    # A plain copy runs each test once, so it is compiled without C++ optimization.
     cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
            f"--x-assign unique --x-initial unique -O2 -j {threads} "
            f"-f {test['filelist']} rtl/lint/verilator.vlt --top-module {test['top']} "
-           f"{test['options']} -Mdir obj -o sim")
+           f"{test['options']} {'-CFLAGS -O0' if quick else ''} -Mdir obj -o sim")
     code = sh(cmd, target, log, 3600)
     return target / "obj" / "sim" if code == 0 else None
 
@@ -444,7 +445,7 @@ class Bench:
             copy_tree(self.target)
             add_package(self.target, self.test)
             apply(self.target, self.rows, self.schema)
-            self.sim = build(self.target, self.test, log, self.threads)
+            self.sim = build(self.target, self.test, log, self.threads, not self.schema)
             if self.sim or not self.schema:
                 break
             # A line that does not take a run-time choice falls back to a plain copy.
@@ -635,12 +636,24 @@ def run(ids, jobs, threads):
     return 1 if bad else 0
 
 
+def record():
+    """Writes the killing test, eqy or waived of the last run into the test column."""
+    results = {r["id"]: r for r in read_tsv(WORK / "results.tsv")}
+    rows = read_tsv(TABLE)
+    for row in rows:
+        result = results.get(row["id"])
+        if result and result["verdict"] in ("killed", "proved equivalent", "waived"):
+            row["test"] = result["test"]
+    write_tsv(TABLE, rows, FIELDS)
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw_cmd = sub.add_parser("draw")
     draw_cmd.add_argument("--seed", type=int, required=True)
     draw_cmd.add_argument("--skip", help="file name pattern left out of this draw")
+    sub.add_parser("record")
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("ids", nargs="*")
     run_cmd.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
@@ -648,6 +661,9 @@ def main():
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.seed, args.skip)
+        return 0
+    if args.command == "record":
+        record()
         return 0
     return run(args.ids, args.jobs, args.threads)
 

@@ -31,8 +31,11 @@ def mutate(row, work):
 def prove(mutant, config):
     out = ROOT / "build" / "mutants" / "eqy" / mutant / config.stem
     out.mkdir(parents=True, exist_ok=True)
-    proc = subprocess.run(["eqy", "-f", "-j", "1", "-d", str(out / "eqy"), str(config)],
-                          cwd=ROOT, capture_output=True, text=True)
+    try:
+        proc = subprocess.run(["eqy", "-f", "-j", "1", "-d", str(out / "eqy"), str(config)],
+                              cwd=ROOT, capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT"
     (out / "eqy.log").write_text(proc.stdout + proc.stderr)
     marks = [m for m in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR") if (out / "eqy" / m).exists()]
     if not marks or (marks[0] == "PASS" and proc.returncode != 0):
