@@ -21,6 +21,7 @@ UNITS = HERE / "units.tsv"
 WAIVED = HERE / "waived.txt"
 EQY = HERE / "eqy"
 WORK = ROOT / "build" / "mutants"
+SOURCE = WORK / "source"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "seed"]
 RETIRED_FIELDS = FIELDS + ["reason"]
 PER_UNIT = 6
@@ -89,11 +90,11 @@ def logic_files():
                   if not p.name.endswith("_pkg.sv") and re.search(r"^\s*module\b", p.read_text(), re.M))
 
 
-def relocate(rows):
+def relocate(rows, base=ROOT):
     """Moves a row whose line moved, and returns the rows whose text is gone or not unique."""
     gone = []
     for row in rows:
-        path = ROOT / row["file"]
+        path = base / row["file"]
         lines = [t.strip() for t in path.read_text().splitlines()] if path.exists() else []
         index = int(row["line"]) - 1
         if index < len(lines) and lines[index] == row["old"]:
@@ -115,11 +116,6 @@ def candidates(path):
     for number, text in enumerate((ROOT / path).read_text().splitlines(), 1):
         code = text.split("//")[0]
 
-        # Assertions are checks, not logic, over as many lines as their brackets span.
-        depth = code.count("(") - code.count(")")
-        if open_assertion or "assert" in code or "LBF_" in code or re.search(r"\|->|\|=>|##|\$past|\$stable", code):
-            open_assertion = max(0, open_assertion + depth)
-            continue
         directive = code.strip().split()
         if directive and directive[0] in ("`ifdef", "`ifndef"):
             inactive.append(directive[0] == "`ifdef")
@@ -130,10 +126,20 @@ def candidates(path):
         if directive and directive[0] == "`endif" and inactive:
             inactive.pop()
             continue
+
+        # Assertions are checks, not logic, over as many lines as their brackets span.
+        depth = code.count("(") - code.count(")")
+        if open_assertion or "assert" in code or "LBF_" in code or re.search(r"\|->|\|=>|##|\$past|\$stable", code):
+            open_assertion = max(0, open_assertion + depth)
+            continue
         # Macro-only branches are not simulated.
         if any(inactive) or code.rstrip().endswith("\\"):
             continue
-        if "assert" in code or "LBF_" in code or code.strip().startswith(("`", "import", "localparam", "parameter")):
+        if code.strip().startswith(("`", "import", "localparam", "parameter")):
+            continue
+
+        # A loop bound mutant only adds a pass past the array ends, which every tool drops.
+        if re.match(r"\s*for\s*\(", code):
             continue
         for pattern, replacement in OPERATORS:
             if re.search(pattern, code):
@@ -318,11 +324,11 @@ def schema_line(row, text):
 SELECT_LINE = f'  initial void\'($value$plusargs("mutant=%d", {SELECT}));\n'
 
 
-def copy_tree(target):
+def copy_tree(target, source=SOURCE):
     shutil.rmtree(target, ignore_errors=True)
     target.mkdir(parents=True)
     for item in ("rtl", "dv"):
-        shutil.copytree(ROOT / item, target / item)
+        shutil.copytree(source / item, target / item)
     (target / "rtl" / "lbf_mutant_pkg.sv").write_text(
         "// Mutant selector of the test copy, set by +mutant=<number>.\n"
         "package lbf_mutant_pkg;\n  int unsigned selected = 0;\nendpackage\n")
@@ -431,7 +437,7 @@ class Bench:
         self.broken = {}
         self.rows = []
         for row in rows:
-            text = (ROOT / row["file"]).read_text().splitlines()[int(row["line"]) - 1]
+            text = (SOURCE / row["file"]).read_text().splitlines()[int(row["line"]) - 1]
             if schema and schema_line(row, text) is None:
                 self.failed[row["id"]] = "no schema form"
             else:
@@ -480,8 +486,10 @@ def run(ids, jobs, threads):
     rows = [r for r in read_tsv(TABLE) if not ids or r["id"] in ids]
     if not rows:
         sys.exit("mutant table is empty")
+    # Every copy starts from one snapshot, so that the tree may change during the run.
     verdicts, killer = {}, {}
-    moved = relocate(rows)
+    copy_tree(SOURCE, ROOT)
+    moved = relocate(rows, SOURCE)
     for row, reason in moved:
         verdicts[row["id"]] = f"not run ({reason})"
     live = [r for r in rows if r["id"] not in verdicts]
