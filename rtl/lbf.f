@@ -10,6 +10,8 @@ rtl/lbf_delaygen.sv
 rtl/lbf_apod_pkg.sv
 rtl/lbf_apod.sv
 rtl/lbf_bfsum.sv
+rtl/lbf_cascade_fifo.sv
+rtl/lbf_cascade.sv
 rtl/lbf_ols_framer.sv
 rtl/lbf_fft.sv
 rtl/lbf_pair_reorder.sv
@@ -17,6 +19,9 @@ rtl/lbf_specfilt.sv
 rtl/lbf_ddc.sv
 rtl/lbf_packer.sv
 rtl/lbf_control_pkg.sv
+rtl/lbf_selftest_sig_pkg.sv
+rtl/lbf_selftest_pkg.sv
+rtl/lbf_selftest.sv
 rtl/lbf_crc32.sv
 rtl/lbf_control_crc.sv
 rtl/lbf_regs.sv

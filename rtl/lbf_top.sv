@@ -113,6 +113,21 @@ module lbf_top
   logic [SLOT_W-1:0] fe_status_slot;
   lbf_line_status_t fe_status;
 
+  // CASCADE STREAMS
+  logic [CAS_K_W-1:0] cas_k;
+  logic cas_enable;
+  logic [CAS_K_W-1:0] grid_delay;
+  logic cs_valid;
+  lbf_tag_t cs_tag;
+  logic [NUM_BEAMS-1:0][SUM_W-1:0] cs_sum;
+  logic cas_status_valid;
+  logic [SLOT_W-1:0] cas_status_slot;
+  lbf_cas_status_t cas_status;
+  logic cas_late;
+  logic cas_mismatch;
+  logic cas_stale;
+  logic cas_overflow;
+
   // BACK END STREAMS
   logic fft_in_valid;
   lbf_blk_tag_t fft_in_tag;
@@ -146,62 +161,74 @@ module lbf_top
   logic [SLOT_W-1:0] line_done_slot;
   logic overrun_drop;
   logic packer_idle;
+  logic sig_valid;
+  logic [AXIS_W-1:0] sig_data;
 
   // CONTROL
   lbf_control #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_control (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .tb_i             (tb),
-      .paddr_i          (paddr_i),
-      .psel_i           (psel_i),
-      .penable_i        (penable_i),
-      .pwrite_i         (pwrite_i),
-      .pwdata_i         (pwdata_i),
-      .pstrb_i          (pstrb_i),
-      .pprot_i          (pprot_i),
-      .pready_o         (pready_o),
-      .prdata_o         (prdata_o),
-      .pslverr_o        (pslverr_o),
-      .tx_fire_i        (tx_fire_i),
-      .tx_line_i        (tx_line_i),
-      .slot_valid_o     (slot_valid),
-      .desc_o           (desc),
-      .dead_mask_o      (dead_mask),
-      .status_o         (line_status),
-      .admit_valid_o    (admit_valid),
-      .admit_slot_o     (admit_slot),
-      .refuse_drop_o    (refuse_drop),
-      .line_done_valid_i(line_done_valid),
-      .line_done_slot_i (line_done_slot),
-      .overrun_drop_i   (overrun_drop),
-      .packer_idle_i    (packer_idle),
-      .elem_o           (elem),
-      .apod_o           (apod_table),
-      .gain_o           (gain_table),
-      .bank_regs_o      (bank_regs),
-      .coef_req_valid_i (coef_req_valid),
-      .coef_req_bank_i  (coef_req_bank),
-      .coef_req_bin_i   (coef_req_bin),
-      .coef_o           (coef),
-      .lane_offset_o    (lane_offset),
-      .live_dead_mask_o (live_dead_mask),
-      .test_pattern_en_o(test_pattern_en),
-      .strobe_error_i   (strobe_error),
-      .ramp_fail_i      (ramp_fail),
-      .ramp_errors_i    (ramp_errors),
-      .fe_status_valid_i(fe_status_valid),
-      .fe_status_slot_i (fe_status_slot),
-      .fe_status_i      (fe_status),
-      .irq_o            (irq_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .tb_i              (tb),
+      .paddr_i           (paddr_i),
+      .psel_i            (psel_i),
+      .penable_i         (penable_i),
+      .pwrite_i          (pwrite_i),
+      .pwdata_i          (pwdata_i),
+      .pstrb_i           (pstrb_i),
+      .pprot_i           (pprot_i),
+      .pready_o          (pready_o),
+      .prdata_o          (prdata_o),
+      .pslverr_o         (pslverr_o),
+      .tx_fire_i         (tx_fire_i),
+      .tx_line_i         (tx_line_i),
+      .slot_valid_o      (slot_valid),
+      .desc_o            (desc),
+      .dead_mask_o       (dead_mask),
+      .status_o          (line_status),
+      .admit_valid_o     (admit_valid),
+      .admit_slot_o      (admit_slot),
+      .refuse_drop_o     (refuse_drop),
+      .line_done_valid_i (line_done_valid),
+      .line_done_slot_i  (line_done_slot),
+      .overrun_drop_i    (overrun_drop),
+      .packer_idle_i     (packer_idle),
+      .elem_o            (elem),
+      .apod_o            (apod_table),
+      .gain_o            (gain_table),
+      .bank_regs_o       (bank_regs),
+      .coef_req_valid_i  (coef_req_valid),
+      .coef_req_bank_i   (coef_req_bank),
+      .coef_req_bin_i    (coef_req_bin),
+      .coef_o            (coef),
+      .lane_offset_o     (lane_offset),
+      .live_dead_mask_o  (live_dead_mask),
+      .test_pattern_en_o (test_pattern_en),
+      .strobe_error_i    (strobe_error),
+      .ramp_fail_i       (ramp_fail),
+      .ramp_errors_i     (ramp_errors),
+      .fe_status_valid_i (fe_status_valid),
+      .fe_status_slot_i  (fe_status_slot),
+      .fe_status_i       (fe_status),
+      .cas_k_o           (cas_k),
+      .cas_enable_o      (cas_enable),
+      .cas_status_valid_i(cas_status_valid),
+      .cas_status_slot_i (cas_status_slot),
+      .cas_status_i      (cas_status),
+      .cas_late_i        (cas_late),
+      .cas_mismatch_i    (cas_mismatch),
+      .cas_stale_i       (cas_stale),
+      .cas_overflow_i    (cas_overflow),
+      .irq_o             (irq_o),
+      .post_en_i         (post_en_i),
+      .echo_valid_o      (echo_valid),
+      .echo_sample_o     (echo_sample),
+      .sig_valid_i       (sig_valid),
+      .sig_data_i        (sig_data)
   );
 
   // FRONT END
-  // The self-test echo source is not built yet, so the injection point is held idle.
-  assign echo_valid  = 1'b0;
-  assign echo_sample = '{default: '0};
-
   lbf_ingest #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_ingest (
@@ -308,26 +335,40 @@ module lbf_top
       .fe_status_o      (fe_status)
   );
 
-  // CASCADE OUTPUT
-  // The partner path is not built yet: our own sums leave with our tag and the partner input
-  // is ignored.
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      cas_valid_o <= 1'b0;
-      cas_first_o <= 1'b0;
-      cas_tag_o   <= '0;
-      cas_sum_o   <= '0;
-    end else begin
-      cas_valid_o <= bf_valid;
-      cas_first_o <= bf_valid && bf_tag.first;
-      if (bf_valid) begin
-        cas_tag_o <= {
-          desc[bf_tag.slot].generation[CAS_TAG_W-LINE_INDEX_W-1:0], desc[bf_tag.slot].line_index
-        };
-        cas_sum_o <= bf_sum;
-      end
-    end
-  end
+  // CASCADE
+  lbf_cascade u_cascade (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .tb_i            (tb),
+      .desc_i          (desc),
+      .admit_valid_i   (admit_valid),
+      .admit_slot_i    (admit_slot),
+      .cas_k_i         (cas_k),
+      .cas_enable_i    (cas_enable),
+      .bf_valid_i      (bf_valid),
+      .bf_tag_i        (bf_tag),
+      .bf_sum_i        (bf_sum),
+      .cas_valid_i     (cas_valid_i),
+      .cas_first_i     (cas_first_i),
+      .cas_tag_i       (cas_tag_i),
+      .cas_sum_i       (cas_sum_i),
+      .out_valid_o     (cs_valid),
+      .out_tag_o       (cs_tag),
+      .out_sum_o       (cs_sum),
+      .cas_valid_o     (cas_valid_o),
+      .cas_first_o     (cas_first_o),
+      .cas_tag_o       (cas_tag_o),
+      .cas_sum_o       (cas_sum_o),
+      .status_valid_o  (cas_status_valid),
+      .status_slot_o   (cas_status_slot),
+      .status_o        (cas_status),
+      .late_event_o    (cas_late),
+      .mismatch_event_o(cas_mismatch),
+      .stale_event_o   (cas_stale),
+      .overflow_event_o(cas_overflow)
+  );
+
+  assign grid_delay = cas_k + CAS_K_W'(CAS_LEAD);
 
   // PULSE COMPRESSION
   lbf_ols_framer u_framer (
@@ -336,9 +377,10 @@ module lbf_top
       .tb_i        (tb),
       .slot_valid_i(slot_valid),
       .desc_i      (desc),
-      .bf_valid_i  (bf_valid),
-      .bf_tag_i    (bf_tag),
-      .bf_sum_i    (bf_sum),
+      .grid_delay_i(grid_delay),
+      .bf_valid_i  (cs_valid),
+      .bf_tag_i    (cs_tag),
+      .bf_sum_i    (cs_sum),
       .fft_valid_o (fft_in_valid),
       .fft_tag_o   (fft_in_tag),
       .fft_data_o  (fft_in_data),
@@ -438,7 +480,9 @@ module lbf_top
       .m_axis_tvalid_o  (m_axis_tvalid_o),
       .m_axis_tready_i  (m_axis_tready_i),
       .m_axis_tlast_o   (m_axis_tlast_o),
-      .m_axis_tuser_o   (m_axis_tuser_o)
+      .m_axis_tuser_o   (m_axis_tuser_o),
+      .sig_valid_o      (sig_valid),
+      .sig_data_o       (sig_data)
   );
 
 endmodule

@@ -37,6 +37,9 @@ Ports
    * - ``idle_o``
      - out
      - no line is open, the FIFO is empty and no beat is on the bus
+   * - ``sig_valid_o``, ``sig_data_o``
+     - out
+     - one beat of a self-test line, for the signature
    * - ``m_axis_*``
      - out, in
      - AXI4-Stream master
@@ -55,7 +58,7 @@ The field layout is the one of the packet format in :doc:`../interface`. The hea
 come from ``desc_i[slot]``: M = N >> decimation code, the decimation code, 3 for the beam
 count, F, N, D and P = ``partitions_m1`` + 1. The dropped count is described below.
 
-The trailer takes ``trk_fault``, ``cascade_late`` and ``masked_taps`` from
+The trailer takes ``trk_fault``, the three cascade bits and ``masked_taps`` from
 ``status_i[slot]`` in its write cycle. Its saturation bit is the OR of ``iq_sat_i`` over
 every sample of the line that arrived before the trailer is written. The dropped bit is
 set only in a trailer written after an overrun.
@@ -157,6 +160,15 @@ then.
 
 A line is open from its first sample until this pulse. ``idle_o`` is high when no line is
 open, the FIFO is empty and ``m_axis_tvalid_o`` is low.
+
+Self-test line
+--------------
+
+A line of bank ``BANK_SELFTEST`` is packed like any line, one beat per cycle in the same
+order, but its beats go to ``sig_valid_o`` and ``sig_data_o`` instead of the FIFO. Header
+beat 0 carries 0 in the dropped-count field and header beat 1 carries 0 in the fire-period
+field. The dropped count is neither reported nor cleared by such a line, and the line can
+never overrun. It finishes with its trailer like a complete line.
 
 Reset
 -----

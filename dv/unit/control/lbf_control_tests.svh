@@ -118,7 +118,10 @@ task automatic test_apb();
   expect_reg("LINES_DROPPED", A_LINES_DROPPED, 0);
   expect_reg("MASKED_TAPS", A_MASKED_TAPS, 0);
   expect_reg("TRACKING_FAULTS", A_TRACKING_FAULTS, 0);
-  expect_reg("CASCADE_LATENCY", A_CASCADE_LATENCY, 0);
+  expect_reg("CASCADE", A_CASCADE, 0);
+  for (int a = 0; a < 4; a++) expect_reg("CAS counter", A_CAS_LATE + 18'(4 * a), 0);
+  expect_reg("SELFTEST_STATUS", A_SELFTEST_STATUS, 0);
+  expect_reg("SELFTEST_SIGNATURE", A_SELFTEST_SIGNATURE, 0);
   expect_reg("DEAD_MASK", A_DEAD_MASK, 0);
   for (int c = 0; c < NUM_CHANNELS; c++) begin
     expect_reg("LANE_OFFSET", A_LANE_OFFSET + 18'(4 * c), 0);
@@ -131,15 +134,29 @@ task automatic test_apb();
   wr(A_CRC_EXPECTED, 32'hAABB_CCDD, 4'b0101);
   expect_reg("CRC_EXPECTED byte strobes", A_CRC_EXPECTED, 32'h12BB_56DD);
   wr(A_IRQ_ENABLE, 32'hFFFF_FFFF);
-  expect_reg("IRQ_ENABLE", A_IRQ_ENABLE, 32'h1FF);
+  expect_reg("IRQ_ENABLE", A_IRQ_ENABLE, IRQ_ALL);
   wr(A_IRQ_ENABLE, 0);
   wr(A_CTRL, 32'(1 << TEST_PATTERN | 1 << SELFTEST));
   expect_reg("CTRL", A_CTRL, 32'(1 << TEST_PATTERN));
+  expect_reg("SELFTEST_STATUS", A_SELFTEST_STATUS, 32'(1 << ST_RUNNING));
+  wait_selftest_done();
+  wr(A_IRQ_RAW, 32'(1 << I_SELFTEST));
+  wr_err(A_SELFTEST_STATUS, 1);
+  wr_err(A_SELFTEST_SIGNATURE, 1);
   if (test_pattern_en !== 1'b1) fail("test pattern enable");
   wr(A_CTRL, 0);
   if (test_pattern_en !== 1'b0) fail("test pattern disable");
-  wr(A_CASCADE_LATENCY, 32'h55);
-  expect_reg("CASCADE_LATENCY reserved", A_CASCADE_LATENCY, 0);
+  wr(A_CASCADE, 32'h0000_0120);
+  expect_reg("CASCADE", A_CASCADE, 32'h0000_0120);
+  if (cas_k !== 6'd32 || cas_enable !== 1'b1) fail("cascade ports");
+  wr_err(A_CASCADE, 32'h0000_0021);
+  expect_reg("CASCADE after a refused K", A_CASCADE, 32'h0000_0120);
+  wr(A_CASCADE, 32'h0000_00C5, 4'b0001);
+  expect_reg("CASCADE byte 0", A_CASCADE, 32'h0000_0105);
+  wr(A_CASCADE, 32'h0000_0000, 4'b0010);
+  expect_reg("CASCADE byte 1", A_CASCADE, 32'h0000_0005);
+  wr(A_CASCADE, 0);
+  if (cas_k !== 6'd0 || cas_enable !== 1'b0) fail("cascade ports cleared");
 
   wr(A_DEAD_MASK, 32'hA5A5_F00F);
   dead_mask_model = NUM_CHANNELS'(32'hA5A5_F00F);
@@ -163,7 +180,7 @@ task automatic test_apb();
   wr_err(A_IRQ_STATUS, 1);
   wr_err(A_RAMP_FAIL, 1);
   wr_err(A_RAMP_ERRORS, 1);
-  rd_err(18'h048);
+  rd_err(18'h060);
   rd_err(18'h02C);
   rd_err(18'h0FFFC);
   rd_err(A_LANE_OFFSET + 18'(4 * NUM_CHANNELS));
@@ -273,12 +290,12 @@ task automatic test_commit();
   @(negedge clk);
   fe_status_valid = 1'b1;
   fe_status_slot = 2'(carrier_slot);
-  fe_status = '{masked_taps: 16'd100, trk_fault: 1'b1, cascade_late: 1'b0};
+  fe_status = '{masked_taps: 16'd100, trk_fault: 1'b1, default: '0};
   overrun_drop = 1'b1;
   @(negedge clk);
   fe_status_valid = 1'b0;
   overrun_drop = 1'b0;
-  if (line_status[carrier_slot] != '{masked_taps: 16'd100, trk_fault: 1'b1, cascade_late: 1'b0})
+  if (line_status[carrier_slot] != '{masked_taps: 16'd100, trk_fault: 1'b1, default: '0})
     fail("slot status not written");
   expect_reg("MASKED_TAPS", A_MASKED_TAPS, 100);
   expect_reg("TRACKING_FAULTS", A_TRACKING_FAULTS, 1);
@@ -345,10 +362,12 @@ task automatic test_abort();
   wr(A_CTRL, 32'(1 << COMMIT));
   wait_cycles(200);
   expect_reg("STATUS checking", A_STATUS, 32'(1 << S_PENDING));
+  expect_reg("CRC_COMPUTED during the check", A_CRC_COMPUTED, 0);
   write_shadow_word(0, 'h1401, 32'h7777_0001);
   expect_reg("STATUS after abort", A_STATUS, 0);
   expect_irq_bits(32'(1 << I_ABORT));
   expect_reg("GENERATION", A_GENERATION, 0);
+  expect_reg("CRC_COMPUTED after abort", A_CRC_COMPUTED, 0);
 
   // reads never abort
   wr(A_CRC_EXPECTED, crc_of(0));
@@ -454,6 +473,8 @@ task automatic test_admission();
   // front end, back end and PRI_MIN, each alone and at its boundary
   p = int'(period_q) + 20;
   fire_expect(p, 1, 1);
+  wr_err(A_CASCADE, 32'h0000_0101);
+  expect_reg("CASCADE with a line in flight", A_CASCADE, 0);
   fire_expect(p + 8702, 0, 0);
   p = p + 10200;
   fire_expect(p, 1, 1);
@@ -685,7 +706,7 @@ task automatic swap_race_once(input int offset, input bit carrier);
   rd(A_GENERATION, generation);
   check32("GENERATION after the race", generation, 32'(old_generation + 1));
   model_swap();
-  wr(A_IRQ_RAW, 32'h1FF);
+  wr(A_IRQ_RAW, IRQ_ALL);
 endtask
 
 task automatic abort_race_once(input int mode);
@@ -707,7 +728,7 @@ task automatic abort_race_once(input int mode);
   commit_and_check(crc_of(shadow_index), status);
   if (!status[S_ARMED]) fail("race commit not armed");
   wait_period_at_least(next_fire_period() - 20);
-  wr(A_IRQ_RAW, 32'h1FF);
+  wr(A_IRQ_RAW, IRQ_ALL);
 
   word = 'h1400 + mode;
   if (mode == 3) begin
@@ -834,7 +855,7 @@ task automatic test_zlib();
   for (int word = 0; word < IMAGE_WORDS; word++) images[2][word] = image[word];
   check32("testbench CRC model against zlib", crc_of(2), zlib_crc[0]);
   load_shadow(2);
-  wr(A_IRQ_ENABLE, 32'h1FF);
+  wr(A_IRQ_ENABLE, IRQ_ALL);
   commit_and_check(zlib_crc[0], status);
   if (!status[S_VALID]) fail("zlib image not committed");
   expect_reg("CRC_COMPUTED", A_CRC_COMPUTED, zlib_crc[0]);
@@ -897,7 +918,7 @@ task automatic random_commit();
   commit_and_check(good ? crc_of(shadow_index) : ~crc_of(shadow_index), status);
   if (good != (status[S_ARMED] || status[S_ACTIVE] != model_active[0])) fail("commit outcome");
   if (good) model_swap();
-  wr(A_IRQ_RAW, 32'h1FF);
+  wr(A_IRQ_RAW, IRQ_ALL);
 endtask
 
 task automatic test_random();
