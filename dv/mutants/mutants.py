@@ -480,7 +480,7 @@ class Bench:
         return max(1200.0, 20 * self.base_seconds.get(name, 900))
 
 
-def run(ids, jobs, threads):
+def run(ids, jobs, threads, plain_only=False):
     units = read_units()
     tests = {t["name"]: t for path in ("tests.txt", "regress.txt") for t in parse_list(ROOT / "dv" / path)}
     rows = [r for r in read_tsv(TABLE) if not ids or r["id"] in ids]
@@ -502,57 +502,62 @@ def run(ids, jobs, threads):
         plan[row["id"]] = names
     live = [r for r in live if r["id"] in plan]
 
-    # Schema copies, one per test, each holding every mutant that runs the test.
     started = time.time()
-
     # The proofs do not depend on the simulations, so they run alongside them on one job.
     provable = [r["id"] for r in live if (EQY / f"{r['id']}.eqy").exists() or any(EQY.glob(f"{r['id']}_*.eqy"))]
     prover = ThreadPoolExecutor(1)
-    proofs = prover.submit(subprocess.run, [sys.executable, str(EQY / "prove.py"), "--jobs", "2", *provable],
+    side = "1" if jobs <= 3 else "2"
+    proofs = prover.submit(subprocess.run, [sys.executable, str(EQY / "prove.py"), "--jobs", side, *provable],
                            cwd=ROOT, capture_output=True, text=True) if provable else None
-    order = []
-    for row in live:
-        for name in plan[row["id"]]:
-            if name not in order:
-                order.append(name)
-    shared = {}
-    for name in order:
-        shared.setdefault(build_key(tests[name]), []).append(tests[name])
     benches = {}
-    for index, group in enumerate(shared.values()):
-        names = [t["name"] for t in group]
-        own = [r for r in live if any(n in plan[r["id"]] for n in names)]
-        bench = Bench(group, own, True, f"schema_{names[0]}", threads)
-        for name in names:
-            benches[name] = bench
-    with ThreadPoolExecutor(jobs) as pool:
-        list(pool.map(lambda b: b.make(), set(benches.values())))
-    built = time.time()
+    if plain_only:
+        outcome = [(row, "fallback", None) for row in live]
+        built = schema_done = time.time()
+    else:
+        # Schema copies, one per test, each holding every mutant that runs the test.
+        order = []
+        for row in live:
+            for name in plan[row["id"]]:
+                if name not in order:
+                    order.append(name)
+        shared = {}
+        for name in order:
+            shared.setdefault(build_key(tests[name]), []).append(tests[name])
+        benches = {}
+        for index, group in enumerate(shared.values()):
+            names = [t["name"] for t in group]
+            own = [r for r in live if any(n in plan[r["id"]] for n in names)]
+            bench = Bench(group, own, True, f"schema_{names[0]}", threads)
+            for name in names:
+                benches[name] = bench
+        with ThreadPoolExecutor(jobs) as pool:
+            list(pool.map(lambda b: b.make(), set(benches.values())))
+        built = time.time()
 
-    def mutant_job(row):
-        state = "survived"
-        for name in plan[row["id"]]:
-            bench = benches[name]
-            reason = bench.broken.get(name) or bench.failed.get(row["id"])
-            if reason and reason != "no schema form":
-                return row, f"not run ({reason})", None
-            if bench.sim is None or reason:
-                return row, "fallback", None
-            verdict, _ = simulate(bench.target, tests[name], bench.sim, int(row["id"][1:]), bench.timeout(name))
-            if verdict == "failed":
-                return row, "killed", name
-            if verdict == "time-out":
-                state = "time-out"
-        return row, state, None
+        def mutant_job(row):
+            state = "survived"
+            for name in plan[row["id"]]:
+                bench = benches[name]
+                reason = bench.broken.get(name) or bench.failed.get(row["id"])
+                if reason and reason != "no schema form":
+                    return row, f"not run ({reason})", None
+                if bench.sim is None or reason:
+                    return row, "fallback", None
+                verdict, _ = simulate(bench.target, tests[name], bench.sim, int(row["id"][1:]), bench.timeout(name))
+                if verdict == "failed":
+                    return row, "killed", name
+                if verdict == "time-out":
+                    state = "time-out"
+            return row, state, None
 
-    def logged(row):
-        result = mutant_job(row)
-        print(f"{row['id']}  schema: {result[1]}", flush=True)
-        return result
+        def logged(row):
+            result = mutant_job(row)
+            print(f"{row['id']}  schema: {result[1]}", flush=True)
+            return result
 
-    with ThreadPoolExecutor(jobs) as pool:
-        outcome = list(pool.map(logged, live))
-    schema_done = time.time()
+        with ThreadPoolExecutor(jobs) as pool:
+            outcome = list(pool.map(logged, live))
+        schema_done = time.time()
 
     # Survivors and lines without a schema form run on a plain one-line copy.
     def plain_job(row):
@@ -568,7 +573,7 @@ def run(ids, jobs, threads):
             for test in group:
                 if test["name"] in bench.broken:
                     return row, f"not run ({bench.broken[test['name']]})", None
-                limit = benches[test["name"]].timeout(test["name"])
+                limit = benches[test["name"]].timeout(test["name"]) if benches else 1200.0
                 verdict, _ = simulate(bench.target, test, bench.sim, 0, limit)
                 if verdict == "failed":
                     return row, "killed", test["name"]
@@ -576,7 +581,12 @@ def run(ids, jobs, threads):
                     state = "time-out"
         return row, state, None
 
-    again = [row for (row, state, _) in outcome if state in ("survived", "fallback")]
+    # A survivor with a proof needs no plain copy, because no test can kill it if the proof
+    # passes, and it stays a survivor if the proof fails.
+    again = [row for (row, state, _) in outcome if state in ("survived", "fallback") and row["id"] not in provable]
+    for row, state, _ in outcome:
+        if state in ("survived", "fallback") and row["id"] in provable:
+            verdicts[row["id"]] = "survived"
     for row, state, name in outcome:
         if state not in ("survived", "fallback"):
             verdicts[row["id"]] = {"killed": "killed", "time-out": "not run (time-out)"}.get(state, state)
@@ -586,6 +596,7 @@ def run(ids, jobs, threads):
             verdicts[row["id"]] = {"killed": "killed", "survived": "survived",
                                    "time-out": "not run (time-out)"}.get(state, state)
             killer[row["id"]] = name
+            print(f"{row['id']}  plain: {verdicts[row['id']]} {name or ''}", flush=True)
     plain_done = time.time()
 
     # A survivor with an equivalence proof in eqy/ counts only if the proof passes.
@@ -616,6 +627,16 @@ def run(ids, jobs, threads):
     kept.update({r["id"]: r for r in lines})
     write_tsv(WORK / "results.tsv", list(kept.values()), ["id", "verdict", "test"])
 
+    totals = summary(rows, verdicts, ids)
+    print(f"schema builds {built - started:.0f} s, schema runs {schema_done - built:.0f} s, "
+          f"plain reruns {plain_done - schema_done:.0f} s, then proofs {finished - plain_done:.0f} s, "
+          f"{jobs} jobs")
+    bad = totals["survived"] + totals["not run"] + sum(v == "not built" for v in verdicts.values())
+    return 1 if bad else 0
+
+
+def summary(rows, verdicts, ids=None):
+    """Prints killed, proved, waived, survived, not built and not run per unit."""
     columns = ["killed", "proved equivalent", "waived", "survived", "not built", "not run"]
     table = {}
     for row in rows:
@@ -637,11 +658,14 @@ def run(ids, jobs, threads):
             totals[c] += table[unit][c]
     print("| all | " + " | ".join(str(totals[c]) for c in columns) + " |")
     print()
-    print(f"schema builds {built - started:.0f} s, schema runs {schema_done - built:.0f} s, "
-          f"plain reruns {plain_done - schema_done:.0f} s, then proofs {finished - plain_done:.0f} s, "
-          f"{jobs} jobs")
-    bad = totals["survived"] + totals["not run"] + sum(v == "not built" for v in verdicts.values())
-    return 1 if bad else 0
+    return totals
+
+
+def report():
+    """The unit table of the latest result of every row, from build/mutants/results.tsv."""
+    results = {r["id"]: r["verdict"] for r in read_tsv(WORK / "results.tsv")}
+    rows = read_tsv(TABLE)
+    summary(rows, {r["id"]: results.get(r["id"], "not run") for r in rows})
 
 
 def record():
@@ -662,10 +686,12 @@ def main():
     draw_cmd.add_argument("--seed", type=int, required=True)
     draw_cmd.add_argument("--skip", help="file name pattern left out of this draw")
     sub.add_parser("record")
+    sub.add_parser("report")
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("ids", nargs="*")
     run_cmd.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
     run_cmd.add_argument("--threads", type=int, default=2, help="Verilator build threads per copy")
+    run_cmd.add_argument("--plain", action="store_true", help="plain copies only, no schema phase")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.seed, args.skip)
@@ -673,7 +699,10 @@ def main():
     if args.command == "record":
         record()
         return 0
-    return run(args.ids, args.jobs, args.threads)
+    if args.command == "report":
+        report()
+        return 0
+    return run(args.ids, args.jobs, args.threads, args.plain)
 
 
 if __name__ == "__main__":

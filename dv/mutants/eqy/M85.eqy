@@ -1,0 +1,19 @@
+# M85 runs the pair loop once more, to h = 2. That pass reads and writes past the ends
+# of the pair arrays, which is dropped, so the proof shows the mutated lbf_dg_base equal
+# to the original at every register and output.
+
+[gold]
+read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_delaygen_pkg.sv rtl/lbf_dg_base.sv --top lbf_dg_base
+prep -top lbf_dg_base
+memory_map
+flatten
+
+[gate]
+read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_delaygen_pkg.sv build/mutants/eqy/M85/lbf_dg_base.sv --top lbf_dg_base
+prep -top lbf_dg_base
+memory_map
+flatten
+
+[strategy sat]
+use sat
+depth 1
