@@ -3,7 +3,8 @@
 # to the original at every register and output.
 #
 # The proof reads the tree alone at its default size of 128 inputs. The arrays are mapped
-# to registers with memory_map alone, as for M19.
+# to registers with memory_map alone, as for M19. The zero-padded leaves are plain wires
+# from the inputs and are left unmatched, which saves a partition per leaf bit.
 
 [gold]
 read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_bfsum_tree.sv --top lbf_bfsum_tree
@@ -16,6 +17,10 @@ read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv build/mutants/eqy/M42/lbf_bfsum_tr
 prep -top lbf_bfsum_tree
 memory_map
 flatten
+
+[match *]
+gold-nomatch leaf*
+gate-nomatch leaf*
 
 [strategy sat]
 use sat

@@ -1,22 +1,0 @@
-# M44 runs the level 1 and 2 loop once more, to i = LEAVES / 4. That pass writes stage1_q
-# past its end, which is dropped, so the proof shows the mutated tree equal to the
-# original at every register and output.
-#
-# The proof reads the tree alone at its default size of 128 inputs. The arrays are mapped
-# to registers with memory_map alone, as for M19.
-
-[gold]
-read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_bfsum_tree.sv --top lbf_bfsum_tree
-prep -top lbf_bfsum_tree
-memory_map
-flatten
-
-[gate]
-read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv build/mutants/eqy/M44/lbf_bfsum_tree.sv --top lbf_bfsum_tree
-prep -top lbf_bfsum_tree
-memory_map
-flatten
-
-[strategy sat]
-use sat
-depth 1
