@@ -552,7 +552,7 @@ def run(ids, jobs, threads, plain_only=False):
 
         def logged(row):
             result = mutant_job(row)
-            print(f"{row['id']}  schema: {result[1]}", flush=True)
+            print(f"{row['id']}  schema: {result[1]} {result[2] or ''}", flush=True)
             return result
 
         with ThreadPoolExecutor(jobs) as pool:
@@ -674,7 +674,7 @@ def record():
     rows = read_tsv(TABLE)
     for row in rows:
         result = results.get(row["id"])
-        if result and result["verdict"] in ("killed", "proved equivalent", "waived"):
+        if result and result["verdict"] in ("killed", "proved equivalent", "waived") and result["test"] != "-":
             row["test"] = result["test"]
     write_tsv(TABLE, rows, FIELDS)
 

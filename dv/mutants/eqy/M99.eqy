@@ -1,19 +1,0 @@
-# M99 clamps the step choice to low from pick <= low on instead of pick < low.
-# At pick == low both give the same choice, so the proof shows the mutated
-# lbf_dg_tracker equal to the original at every register and output.
-
-[gold]
-read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_delaygen_pkg.sv rtl/lbf_dg_tracker.sv --top lbf_dg_tracker
-prep -top lbf_dg_tracker
-memory_map
-flatten
-
-[gate]
-read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_delaygen_pkg.sv build/mutants/eqy/M99/lbf_dg_tracker.sv --top lbf_dg_tracker
-prep -top lbf_dg_tracker
-memory_map
-flatten
-
-[strategy sat]
-use sat
-depth 1

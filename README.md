@@ -65,8 +65,7 @@ Python 3 with NumPy and SciPy.
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make test` | every self-checking test of `dv/tests.txt` through `dv/run.py` |
 | `make formal` | SymbiYosys proof of the commit logic (`dv/unit/control/formal/`) |
-| `make mutants` | the 34 one-line RTL faults of `dv/mutants/table.tsv`, each applied to a copy and run against its unit's tests, survivors proved equivalent with EQY or waived (`dv/mutants/waived.txt`) |
-| `make mutants` | the 36 one-line RTL faults of `dv/mutants/table.tsv`, each applied to a copy and run against its unit's tests, survivors proved equivalent with EQY or waived (`dv/mutants/waived.txt`) |
+| `make mutants` | the one-line RTL faults of `dv/mutants/table.tsv`, deliberate test bugs applied to copies in `build/mutants/`, at least six drawn per module file and run against the unit's tests of `dv/mutants/units.tsv`, survivors proved equivalent with EQY or waived (`dv/mutants/waived.txt`), see `dv/mutants/README.rst` |
 
 The expected self-test signature in `rtl/lbf_selftest_sig_pkg.sv` is generated from the
 reference model by `python3 dv/model/gen_selftest_signature.py` (`--check` compares the
@@ -125,22 +124,71 @@ Other results:
   two generations, that the scan entry comes from the descriptor's bank, that no swap
   happens during admission and that the shadow is never written while its lines are in
   flight.
-- `make mutants`: of the first 30 one-line faults, 26 are killed by their unit's tests, 2
-  are proved equivalent with EQY and 2 are waived as equivalent on legal input, each with
-  its reason in `dv/mutants/waived.txt`. The four cascade faults added later (M32 to M35)
-  were run alone (`python3 dv/mutants/mutants.py run M32 M33 M34 M35`) and all four are
-  killed by `cascade_unit`. The whole table has not been run since.
+- `make mutants` (`python3 dv/mutants/mutants.py run`) draws at least six one-line faults
+  per module file where the file has that many candidate lines, runs each against its
+  unit's tests on a schema copy of the RTL and, if it survives, on a plain copy. The table
+  below is `python3 dv/mutants/mutants.py report`, the latest result of every row. The
+  whole table did not finish in one run on the shared machine before the deadline, so the
+  table joins the schema phase of all rows (`run --jobs 3`), the plain reruns of its 64
+  survivors and lines without a schema form (`run --plain --jobs 2`), a rerun of M217, M220
+  and M222 with the longer control and top-level test lists, and the EQY proofs
+  (`eqy/prove.py`).
+
+| Unit | Killed | Proved equivalent | Waived | Survived | Not built | Not run |
+|---|---|---|---|---|---|---|
+| `lbf_apod` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_apod_init` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_apod_lookup` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_apod_pair` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_bfsum` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_bfsum_lane` | 5 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_bfsum_tree` | 0 | 3 | 0 | 3 | 0 | 0 |
+| `lbf_cascade` | 4 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_cfgbank` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_chbuf` | 4 | 0 | 0 | 2 | 0 | 0 |
+| `lbf_chbuf_group` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_chbuf_window` | 3 | 3 | 0 | 0 | 0 | 0 |
+| `lbf_control` | 2 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_control_crc` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_crc32` | 2 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_delaygen` | 6 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_dg_base` | 2 | 3 | 0 | 1 | 0 | 0 |
+| `lbf_dg_init` | 3 | 0 | 1 | 2 | 0 | 0 |
+| `lbf_dg_isqrt` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_dg_tracker` | 4 | 1 | 0 | 1 | 0 | 0 |
+| `lbf_fft` | 4 | 2 | 0 | 0 | 1 | 0 |
+| `lbf_fft_delay` | 3 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_fft_rotator` | 4 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_fft_stage` | 6 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_ingest` | 7 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_lineseq` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_ols_input` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_ols_output` | 4 | 0 | 0 | 2 | 0 | 0 |
+| `lbf_packer` | 4 | 0 | 1 | 1 | 0 | 0 |
+| `lbf_packer_fifo` | 6 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_pair_reorder` | 6 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_regs` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_reset_sync` | 2 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_selftest` | 3 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_specfilt` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_specfilt_fir` | 3 | 0 | 0 | 3 | 0 | 0 |
+| `lbf_sram_1p` | 0 | 0 | 0 | 6 | 0 | 0 |
+| `lbf_sram_2p` | 0 | 0 | 0 | 6 | 0 | 0 |
+| `lbf_top` | 2 | 0 | 0 | 2 | 0 | 0 |
+| all | 154 | 12 | 2 | 43 | 1 | 0 |
+
+- `make mutants` timing, measured on the shared 8-core machine at a load of about 20: the
+  schema phase of all 211 rows took 12 minutes with 3 jobs (5 minutes for the 14 schema
+  builds, 7 for the 210 mutant runs), the plain reruns of 64 rows took 26 minutes with 2
+  jobs (67 CPU minutes), and each EQY proof 25 s to 6 minutes of one core. A pilot on the
+  packer and FFT units (37 rows, `run --jobs 3`) took 9 minutes 11 s. The whole target on
+  an idle 8-core machine has not been measured. From these figures it would take about 20
+  minutes, most of it in the plain copies.
 - `cascade_unit` runs 54 lines through the cascade unit at K = 0, 4, 8, 32 and random K,
   with partner delays from 40 periods early to 33 late, gaps, stopped partners, tag
   mismatches, an older tag, a full FIFO, a disabled partner, a self-test line and a reset
   in mid-line, and checks every output, line status and event cycle by cycle against a
   model of the cascade section.
-- `make mutants`: of 30 one-line faults, 26 are killed by their unit's tests, 2 are proved
-  equivalent with EQY and 2 are waived as equivalent on legal input, each with its reason
-  in `dv/mutants/waived.txt`. The six faults added for the self-test, the
-  ramp checker and the self-test packer path (M32 to M37) are all killed, run alone with
-  `python3 dv/mutants/mutants.py run M32 M33 M34 M35 M36 M37`. The full table has not been
-  run again since they were added.
 - `.ci/run` (`make lint elab test formal mutants`) took 22 minutes on a clean clone on an
   8-core machine, most of it the 128-channel builds, the delay runs and the mutants.
 
@@ -198,3 +246,21 @@ Other results:
   4-sample window limit of the specification (`fe_frame45_128`).
 - The spectral filter's delay-line memories are not cleared by reset, so every stream must
   restart at block 0 of a line after a reset, as the specification requires.
+- 43 mutants survive without a proof or waiver, so `make mutants` fails
+  (`build/mutants/results.tsv`). They are reset values that the next cycle overwrites
+  (M56, M69, M89, M132, M134), loop bounds that write past an array end, which Verilator
+  drops while Yosys maps the write onto another element (M34, M43, M44, M49, M57, M59,
+  M118, M167, M191, M195), generate-time checks (M47, M90, M183), the SG13G2 macro mapping
+  of the RAM wrappers, which CI does not simulate (M170 to M181), mutants believed
+  equivalent without a proof (M99, whose one-cycle proof fails on a state that reset never
+  reaches, M138, M168, M169, M202), a proof that did not finish in time (M07, whose line sequencer changed), and
+  mutants not yet analysed (M84, M129, M158, M190, M218, M220, M222).
+- A generate-time `$error` does not stop the Verilator build of the tests (`-Wno-fatal`),
+  so a mutant that trips one (M90) runs as if it built. slang rejects it.
+- The decimation unit (`lbf_ddc*`) has no mutants, because it is being redesigned, and the
+  cascade and self-test units have only the rows drawn with them (M205 to M211).
+  `lbf_control`, `lbf_crc32`, `lbf_fft_delay`, `lbf_fft_rotator`, `lbf_reset_sync` and
+  `lbf_top` have fewer than six candidate lines, and `lbf_fft_shuffle` and
+  `lbf_ols_framer` have none.
+- `make mutants` does not meet the 12-minute aim on eight cores. The plain copies of the
+  survivors dominate, so every survivor that is killed or proved shortens it.
