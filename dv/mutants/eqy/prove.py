@@ -4,6 +4,7 @@
 import argparse
 import csv
 import subprocess
+from concurrent.futures import ThreadPoolExecutor
 import sys
 from pathlib import Path
 
@@ -11,42 +12,64 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 TABLE = HERE.parent / "table.tsv"
 
+sys.path.insert(0, str(HERE.parent))
+from mutants import relocate  # noqa: E402
+
 
 def mutate(row, work):
     # The gate side reads the mutated copy written here.
+    if relocate([row]):
+        sys.exit(f"{row['id']}: the line of {row['file']} is gone or not unique")
     lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        sys.exit(f"{row['id']}: line {row['line']} of {row['file']} no longer matches the table")
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     work.mkdir(parents=True, exist_ok=True)
     (work / Path(row["file"]).name).write_text("".join(lines))
 
 
+def prove(mutant, config):
+    out = ROOT / "build" / "mutants" / "eqy" / mutant / config.stem
+    out.mkdir(parents=True, exist_ok=True)
+    try:
+        proc = subprocess.run(["eqy", "-f", "-j", "1", "-d", str(out / "eqy"), str(config)],
+                              cwd=ROOT, capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT"
+    (out / "eqy.log").write_text(proc.stdout + proc.stderr)
+    marks = [m for m in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR") if (out / "eqy" / m).exists()]
+    if not marks or (marks[0] == "PASS" and proc.returncode != 0):
+        return "ERROR"
+    return marks[0]
+
+
+def configs(mutant):
+    return sorted(HERE.glob(f"{mutant}.eqy")) + sorted(HERE.glob(f"{mutant}_*.eqy"))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="*")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=2, help="proofs run side by side")
     args = parser.parse_args()
 
     with open(TABLE) as handle:
         rows = {r["id"]: r for r in csv.DictReader(handle, delimiter="\t")}
-    ids = args.ids or sorted(p.stem for p in HERE.glob("*.eqy"))
+    ids = args.ids or sorted({p.stem.split("_")[0] for p in HERE.glob("*.eqy")})
 
+    # A mutant with several configurations (one per parameter set) is proved if all pass.
+    for mutant in ids:
+        mutate(rows[mutant], ROOT / "build" / "mutants" / "eqy" / mutant)
+    runs = [(m, c) for m in ids for c in configs(m)]
+    with ThreadPoolExecutor(args.jobs) as pool:
+        verdicts = dict(zip(runs, pool.map(lambda run: prove(*run), runs)))
     failed = 0
     for mutant in ids:
-        work = ROOT / "build" / "mutants" / "eqy" / mutant
-        mutate(rows[mutant], work)
-        proc = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", str(work / "eqy"),
-                               str(HERE / f"{mutant}.eqy")],
-                              cwd=ROOT, capture_output=True, text=True)
-        (work / "eqy.log").write_text(proc.stdout + proc.stderr)
-        marks = [m for m in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR") if (work / "eqy" / m).exists()]
-        verdict = marks[0] if marks else "ERROR"
-        proved = proc.returncode == 0 and verdict == "PASS"
+        own = [v for (m, _), v in verdicts.items() if m == mutant]
+        proved = bool(own) and all(v == "PASS" for v in own)
         failed += not proved
-        print(f"{mutant}  {'PROVED' if proved else verdict:8} {work / 'eqy.log'}")
+        shown = "PROVED" if proved else next((v for v in own if v != "PASS"), "NO CONFIG")
+        print(f"{mutant}  {shown:8} {ROOT / 'build' / 'mutants' / 'eqy' / mutant}")
     print(f"{len(ids) - failed} passed, {failed} failed")
     return 1 if failed else 0
 

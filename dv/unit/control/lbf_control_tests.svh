@@ -362,10 +362,12 @@ task automatic test_abort();
   wr(A_CTRL, 32'(1 << COMMIT));
   wait_cycles(200);
   expect_reg("STATUS checking", A_STATUS, 32'(1 << S_PENDING));
+  expect_reg("CRC_COMPUTED during the check", A_CRC_COMPUTED, 0);
   write_shadow_word(0, 'h1401, 32'h7777_0001);
   expect_reg("STATUS after abort", A_STATUS, 0);
   expect_irq_bits(32'(1 << I_ABORT));
   expect_reg("GENERATION", A_GENERATION, 0);
+  expect_reg("CRC_COMPUTED after abort", A_CRC_COMPUTED, 0);
 
   // reads never abort
   wr(A_CRC_EXPECTED, crc_of(0));
