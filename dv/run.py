@@ -106,7 +106,7 @@ def main():
     parser.add_argument("patterns", nargs="*", default=["*"])
     parser.add_argument("--list", action="append",
                         help="test list, may be given more than once (default dv/tests.txt)")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=max(1, 3 * (os.cpu_count() or 2) // 4))
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
 

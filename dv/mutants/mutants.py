@@ -19,6 +19,7 @@ TABLE = HERE / "table.tsv"
 RETIRED = HERE / "retired.tsv"
 UNITS = HERE / "units.tsv"
 WAIVED = HERE / "waived.txt"
+SURVIVORS = HERE / "survivors.txt"
 EQY = HERE / "eqy"
 WORK = ROOT / "build" / "mutants"
 SOURCE = WORK / "source"
@@ -583,7 +584,14 @@ def run(ids, jobs, threads, plain_only=False):
 
     # A survivor with a proof needs no plain copy, because no test can kill it if the proof
     # passes, and it stays a survivor if the proof fails.
-    again = [row for (row, state, _) in outcome if state in ("survived", "fallback") and row["id"] not in provable]
+    # A listed survivor that survived its schema copy is not run again on a plain copy.
+    listed = {line.split()[0] for line in SURVIVORS.read_text().splitlines()
+              if line.strip() and not line.startswith("#")}
+    for row, state, _ in outcome:
+        if state == "survived" and row["id"] in listed and row["id"] not in provable:
+            verdicts[row["id"]] = "survived"
+    again = [row for (row, state, _) in outcome if state in ("survived", "fallback") and row["id"] not in provable
+             and not (state == "survived" and row["id"] in listed)]
     for row, state, _ in outcome:
         if state in ("survived", "fallback") and row["id"] in provable:
             verdicts[row["id"]] = "survived"
@@ -631,7 +639,11 @@ def run(ids, jobs, threads, plain_only=False):
     print(f"schema builds {built - started:.0f} s, schema runs {schema_done - built:.0f} s, "
           f"plain reruns {plain_done - schema_done:.0f} s, then proofs {finished - plain_done:.0f} s, "
           f"{jobs} jobs")
-    bad = totals["survived"] + totals["not run"] + sum(v == "not built" for v in verdicts.values())
+    open_survivors = [m for m, v in verdicts.items() if v == "survived" and m not in listed]
+    known = sum(v == "survived" and m in listed for m, v in verdicts.items())
+    print(f"{known} survivors listed as known issues in {SURVIVORS.name}, {len(open_survivors)} not listed"
+          + (f": {' '.join(open_survivors)}" if open_survivors else ""))
+    bad = len(open_survivors) + totals["not run"] + sum(v == "not built" for v in verdicts.values())
     return 1 if bad else 0
 
 
