@@ -584,14 +584,16 @@ def run(ids, jobs, threads, plain_only=False):
 
     # A survivor with a proof needs no plain copy, because no test can kill it if the proof
     # passes, and it stays a survivor if the proof fails.
-    # A listed survivor that survived its schema copy is not run again on a plain copy.
+    # A listed survivor is not run again on a plain copy, which keeps the run within CI's
+    # time. One without a schema form is reported as not rerun, and --plain reruns it.
     listed = {line.split()[0] for line in SURVIVORS.read_text().splitlines()
               if line.strip() and not line.startswith("#")}
     for row, state, _ in outcome:
-        if state == "survived" and row["id"] in listed and row["id"] not in provable:
+        if state in ("survived", "fallback") and row["id"] in listed and row["id"] not in provable:
             verdicts[row["id"]] = "survived"
+            killer[row["id"]] = "listed" if state == "survived" else "listed, not rerun"
     again = [row for (row, state, _) in outcome if state in ("survived", "fallback") and row["id"] not in provable
-             and not (state == "survived" and row["id"] in listed)]
+             and (plain_only or row["id"] not in listed)]
     for row, state, _ in outcome:
         if state in ("survived", "fallback") and row["id"] in provable:
             verdicts[row["id"]] = "survived"
