@@ -50,8 +50,17 @@ def run(cmd, cwd, log, timeout):
     return proc.returncode
 
 
+BUILT = {}  # models built by this run, by build key
+
+
+def build_key(test):
+    return hashlib.sha1(f"{test['filelist']}|{test['top']}|{test['options']}".encode()).hexdigest()[:10]
+
+
 def build(test, log):
-    key = hashlib.sha1(f"{test['filelist']}|{test['top']}|{test['options']}".encode()).hexdigest()[:10]
+    key = build_key(test)
+    if key in BUILT:
+        return BUILT[key]
     obj = BUILD / "obj" / f"{test['top']}_{key}"
     lock = obj.with_suffix(".lock")
     obj.parent.mkdir(parents=True, exist_ok=True)
@@ -71,7 +80,24 @@ def build(test, log):
             return None
     finally:
         lock.unlink()
+    BUILT[key] = obj / "sim"
     return obj / "sim"
+
+
+def large(test):
+    return "NUM_CHANNELS=128" in test["options"] or "NC=128" in test["options"]
+
+
+def prebuild(tests, jobs):
+    """Builds every model whose file list exists, the 128-channel ones first."""
+    first = {}
+    for test in sorted(tests, key=lambda t: not large(t)):
+        if (ROOT / test["filelist"]).exists():
+            first.setdefault(build_key(test), test)
+    logs = BUILD / "obj"
+    logs.mkdir(parents=True, exist_ok=True)
+    with ThreadPoolExecutor(jobs) as pool:
+        list(pool.map(lambda t: build(t, logs / f"{t['top']}_{build_key(t)}.log"), first.values()))
 
 
 def run_test(test, seed):
@@ -116,8 +142,12 @@ def main():
     if not tests:
         sys.exit("no test matches")
     known = known_failures()
+    # A failed build is not recorded, so its tests build again and fail with its log.
+    prebuild(tests, max(1, args.jobs // 2))
+    order = sorted(tests, key=lambda t: not large(t))
     with ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda t: run_test(t, args.seed), tests))
+        finished = dict(zip((t["name"] for t in order), pool.map(lambda t: run_test(t, args.seed), order)))
+    results = [finished[t["name"]] for t in tests]
 
     passed = failed = expected = 0
     for name, verdict, seconds in results:
