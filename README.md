@@ -132,6 +132,13 @@ Other results:
 - The ramp checker reports no error on 128 clean lanes, and a stuck bit, a skipped and a
   repeated sample on their own lanes alone with the counts of the ingest rule
   (`top_ramp_clean_128`, `top_ramp_faults_128`).
+- Of the `make regress` runs, the 16-channel and reseeded ones (`fe_random_2`, `_3`,
+  `top_random_traffic_2` to `_4`, `ddc_lines_reseed`, `framer_identity_reseed`,
+  `packer_overrun_reseed`, `cascade_unit_reseed`, `top_cascade_random_2`, `_3`) pass on
+  this revision. The 128-channel ones were not run on it: the delay figures of
+  `fe_delay_phased128`, `fe_delay_convex128` and `fe_frame45_128` come from the delay
+  generator as it is, before the cascade and the self-test were wired in, and
+  `top_accuracy_128` ran on the new back end before the merge.
 - The SG13G2 SRAM macro models pass the channel-buffer unit test and a top-level
   unit-spectrum line (`chbuf_unit_16_macros`, `top_unit_spectrum_macros`).
 - `make formal` proves by induction on an 8-channel control block that no line straddles
@@ -141,10 +148,11 @@ Other results:
 - The aperture lookup costs 79,888 generic cells at 128 channels (Yosys `synth -noabc`,
   `syn/apod_cells.ys`).
 - `make mutants` draws at least six one-line faults per module file with a recorded seed
-  (209 rows in `dv/mutants/table.tsv`) and runs them on schema copies of the RTL
+  (245 rows in `dv/mutants/table.tsv`) and runs them on schema copies of the RTL
   (`dv/mutants/README.rst`). The latest result of every row, joined from one schema run of
-  all rows, the plain reruns of its survivors, the proofs and a run of the SRAM wrapper
-  rows against the macro-model tests (`python3 dv/mutants/mutants.py report`), is:
+  all rows, the plain reruns of its survivors, the proofs, a run of the SRAM wrapper
+  rows against the macro-model tests and a run of the rows drawn last (decimation, cascade,
+  self-test) (`python3 dv/mutants/mutants.py report`), is:
 
 | Unit | Killed | Proved equivalent | Waived | Survived | Not built | Not run |
 |---|---|---|---|---|---|---|
@@ -155,7 +163,8 @@ Other results:
 | `lbf_bfsum` | 5 | 0 | 0 | 1 | 0 | 0 |
 | `lbf_bfsum_lane` | 5 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_bfsum_tree` | 0 | 3 | 0 | 3 | 0 | 0 |
-| `lbf_cascade` | 4 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_cascade` | 6 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_cascade_fifo` | 6 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_cfgbank` | 5 | 0 | 0 | 1 | 0 | 0 |
 | `lbf_chbuf` | 4 | 0 | 0 | 2 | 0 | 0 |
 | `lbf_chbuf_group` | 5 | 0 | 0 | 1 | 0 | 0 |
@@ -163,6 +172,10 @@ Other results:
 | `lbf_control` | 2 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_control_crc` | 5 | 0 | 0 | 1 | 0 | 0 |
 | `lbf_crc32` | 2 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_ddc` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_ddc_halfband` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_ddc_mix` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_ddc_nco` | 5 | 0 | 0 | 1 | 0 | 0 |
 | `lbf_delaygen` | 6 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_dg_base` | 2 | 3 | 0 | 1 | 0 | 0 |
 | `lbf_dg_init` | 3 | 0 | 1 | 2 | 0 | 0 |
@@ -181,13 +194,13 @@ Other results:
 | `lbf_pair_reorder` | 6 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_regs` | 5 | 0 | 0 | 1 | 0 | 0 |
 | `lbf_reset_sync` | 2 | 0 | 0 | 0 | 0 | 0 |
-| `lbf_selftest` | 3 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_selftest` | 5 | 0 | 0 | 1 | 0 | 0 |
 | `lbf_specfilt` | 5 | 0 | 0 | 1 | 0 | 0 |
 | `lbf_specfilt_fir` | 3 | 0 | 0 | 3 | 0 | 0 |
-| `lbf_sram_1p` | 2 | 0 | 0 | 3 | 1 | 0 |
+| `lbf_sram_1p` | 3 | 0 | 0 | 3 | 1 | 0 |
 | `lbf_sram_2p` | 1 | 0 | 0 | 4 | 1 | 0 |
 | `lbf_top` | 2 | 0 | 0 | 2 | 0 | 0 |
-| all | 157 | 12 | 2 | 38 | 3 | 0 |
+| all | 188 | 12 | 2 | 43 | 3 | 0 |
 
 ### Synthesis
 
@@ -267,16 +280,15 @@ buffers are counted apart.
   top level.
 - A self-test line multiplies bank 0's start depth, which is unwritten after reset, by
   zero, so a gate-level run from X can carry unknown values there.
-- 38 mutants survive without a kill, a proof or a waiver. They are listed in
+- 43 mutants survive without a kill, a proof or a waiver. They are listed in
   `dv/mutants/survivors.txt` with their reasons: reset values that the next cycle
   overwrites, loop bounds that write past an array end (Verilator drops the write, and the
   M44 proof shows Yosys mapping it onto another element), generate-time checks that the
   tests do not reach, SRAM wrapper lines that the macro-model tests do not kill, mutants
-  believed equivalent without a proof, M07 whose proof no longer finishes, and seven not
+  believed equivalent without a proof, M07 whose proof no longer finishes, and nine not
   yet analysed. `make mutants` fails only on a survivor not in that list, and in CI a
   listed survivor is not run again on a plain copy.
-- The decimation unit (`lbf_ddc*`) has no mutants, the cascade has four and the self-test
-  three, and `lbf_control`, `lbf_crc32`, `lbf_fft_delay`, `lbf_fft_rotator`,
+- `lbf_bfsum_lane` and `lbf_sram_2p` have five candidate lines, and `lbf_control`, `lbf_crc32`, `lbf_fft_delay`, `lbf_fft_rotator`,
   `lbf_reset_sync` and `lbf_top` have fewer than six candidate lines (`lbf_fft_shuffle`
   and `lbf_ols_framer` have none). The three mutants that do not build (M100, M170,
   M178) have not been replaced by new draws yet.
