@@ -71,6 +71,9 @@ def build(test, log):
             break
         except FileExistsError:
             time.sleep(1)
+    if key in BUILT:
+        lock.unlink()
+        return BUILT[key]
     try:
         cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
                f"--x-assign unique --x-initial unique -O2 -j 4 "
@@ -88,16 +91,16 @@ def large(test):
     return "NUM_CHANNELS=128" in test["options"] or "NC=128" in test["options"]
 
 
-def prebuild(tests, jobs):
-    """Builds every model whose file list exists, the 128-channel ones first."""
+def prebuild(tests, pool):
+    """Starts building every model whose file list exists, the 128-channel ones first."""
     first = {}
     for test in sorted(tests, key=lambda t: not large(t)):
         if (ROOT / test["filelist"]).exists():
             first.setdefault(build_key(test), test)
     logs = BUILD / "obj"
     logs.mkdir(parents=True, exist_ok=True)
-    with ThreadPoolExecutor(jobs) as pool:
-        list(pool.map(lambda t: build(t, logs / f"{t['top']}_{build_key(t)}.log"), first.values()))
+    for test in first.values():
+        pool.submit(build, test, logs / f"{test['top']}_{build_key(test)}.log")
 
 
 def run_test(test, seed):
@@ -142,11 +145,15 @@ def main():
     if not tests:
         sys.exit("no test matches")
     known = known_failures()
-    # A failed build is not recorded, so its tests build again and fail with its log.
-    prebuild(tests, max(1, args.jobs // 2))
-    order = sorted(tests, key=lambda t: not large(t))
+    # The models build in the background while the small tests run, and the 128-channel
+    # tests come last, so that no runner waits for their long build. A failed build is not
+    # recorded, so its tests build again and fail with its log.
+    builder = ThreadPoolExecutor(max(1, args.jobs // 2))
+    prebuild(tests, builder)
+    order = sorted(tests, key=large)
     with ThreadPoolExecutor(args.jobs) as pool:
         finished = dict(zip((t["name"] for t in order), pool.map(lambda t: run_test(t, args.seed), order)))
+    builder.shutdown(wait=True)
     results = [finished[t["name"]] for t in tests]
 
     passed = failed = expected = 0

@@ -458,7 +458,7 @@ def prepare_reset(work):
         s.fire(period, line)
     start = min(x.period for x in model.partner_stream(partners, 0))
     s(f"cascade_play partner.txt {start}")
-    s(f"wait_until {after[-1][0] + 1500}")
+    s(f"wait_until {after[-1][0] + 2000}")
     s.reg_read(t.CAS_LATE, total["late"])
     s.reg_read(t.CAS_MISMATCH, total["mismatch"])
     s.reg_read(t.CAS_STALE, total["stale"])
