@@ -202,6 +202,13 @@ Other results:
 | `lbf_top` | 2 | 0 | 0 | 2 | 0 | 0 |
 | all | 188 | 12 | 2 | 43 | 3 | 0 |
 
+- CI time, measured on clean clones on this 8-core machine: `make lint elab` 3.3 minutes,
+  `make test` 21 minutes (with the builds done before the tests, as in an earlier
+  ordering), `make formal` 2 minutes and `make mutants` 30 minutes while a full
+  `make test` ran beside it (schema builds 4, schema runs 6, plain reruns 3 and proofs
+  17 minutes). The whole `.ci/run` was not timed in one piece, and it is expected to take
+  more than the 40-minute aim.
+
 ### Synthesis
 
 `make synth` maps to the SG13G2 cells and SRAM macros and times at 64 MHz at the slow
@@ -233,6 +240,8 @@ buffers are counted apart.
   earlier 64-to-1 lookup. The whole block at 128 channels is not synthesized, because its
   fanout repair needs more memory than the 24 GB machine gives one run.
 - There is no layout: `make pnr` is not set up.
+- `.ci/run` is expected to take more than its 40-minute aim on eight cores, most of it the
+  128-channel model build, the mutant proofs and the plain reruns of mutants.
 - Area is over the plan. Flops: channel buffer 65,161 against about 48k (the 96-bit output
   window and a 32-bit row position per channel on top of the budgeted rows and staging),
   delay trackers and aperture state about 99k against about 70k, beam sum 36,451. Storage
