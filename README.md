@@ -203,8 +203,8 @@ Other results:
 | all | 188 | 12 | 2 | 43 | 3 | 0 |
 
 - CI time, measured on clean clones on this 8-core machine: `make lint elab` 3.3 minutes,
-  `make test` 21 minutes (with the builds done before the tests, as in an earlier
-  ordering), `make formal` 2 minutes and `make mutants` 30 minutes while a full
+  `make test` 28 minutes with 108 passed and the one listed known failure (while
+  `make mutants` ran beside it), `make formal` 2 minutes and `make mutants` 30 minutes while a full
   `make test` ran beside it (schema builds 4, schema runs 6, plain reruns 3 and proofs
   17 minutes). The whole `.ci/run` was not timed in one piece, and it is expected to take
   more than the 40-minute aim.
