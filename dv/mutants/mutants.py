@@ -29,7 +29,7 @@ PER_UNIT = 6
 SELECT = "lbf_mutant_pkg::selected"
 
 sys.path.insert(0, str(ROOT / "dv"))
-from run import parse_list  # noqa: E402
+from run import build_key, parse_list  # noqa: E402
 
 # Fixed operator list, tried in this order on the drawn line.
 OPERATORS = [
@@ -419,10 +419,6 @@ def simulate(target, test, sim, mutant, timeout):
     if verdict != "time-out" and mutant != 0:
         shutil.rmtree(run_root, ignore_errors=True)
     return verdict, seconds
-
-
-def build_key(test):
-    return test["filelist"], test["top"], test["options"]
 
 
 class Bench:
