@@ -14,6 +14,7 @@ module lbf_ingest
     input logic echo_valid_i,
     input logic signed [SAMPLE_W-1:0] echo_sample_i[NUM_CHANNELS],
     output lbf_timebase_t tb_o,
+    output logic tick_next_o,
     output logic sample_valid_o,
     output logic [PERIOD_W-1:0] sample_period_o,
     output logic signed [SAMPLE_W-1:0] sample_o[NUM_CHANNELS],
@@ -65,6 +66,7 @@ module lbf_ingest
   end
 
   assign tb_o.tick = tick_q;
+  assign tick_next_o = tick_q ^ locked_q;  // D of tick_q, for local copies of the tick
   assign tb_o.period = period_q;
   assign strobe_error_o = strobe_error_q;
 

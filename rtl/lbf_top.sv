@@ -64,6 +64,10 @@ module lbf_top
 
   // SHARED STATE
   lbf_timebase_t tb;
+  logic tick_next;
+  logic unused_tick_next;
+
+  assign unused_tick_next = tick_next;
   logic [NUM_SLOTS-1:0] slot_valid;
   lbf_desc_t desc[NUM_SLOTS];
   logic [NUM_CHANNELS-1:0] dead_mask[NUM_SLOTS];
@@ -242,6 +246,7 @@ module lbf_top
       .echo_valid_i     (echo_valid),
       .echo_sample_i    (echo_sample),
       .tb_o             (tb),
+      .tick_next_o      (tick_next),
       .sample_valid_o   (sample_valid),
       .sample_period_o  (sample_period),
       .sample_o         (sample),

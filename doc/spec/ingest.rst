@@ -34,6 +34,9 @@ Ports
    * - ``tb_o``
      - out
      - time base: ``tick`` and ``period``
+   * - ``tick_next_o``
+     - out
+     - the value ``tb_o.tick`` takes in the next cycle
    * - ``sample_valid_o``, ``sample_period_o``, ``sample_o[c]``
      - out
      - period-rate sample stream, signed 12 bits per lane
@@ -53,6 +56,10 @@ the previous sample. Period 0 starts two cycles later. From then on ``tb_o.tick`
 in every phase-0 cycle and low in every phase-1 cycle, and ``tb_o.period`` holds t in both
 cycles of period t. Before the lock ``tb_o.tick`` is low and ``tb_o.period`` is 0. Both
 fields come straight from registers.
+
+``tick_next_o`` is the input of the tick register. A unit that drives the tick to many
+loads keeps its own registered copies of it, one per group of loads, loaded from
+``tick_next_o``, so no single flop drives the whole block.
 
 Once locked, every cycle is checked:
 

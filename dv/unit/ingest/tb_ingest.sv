@@ -22,6 +22,8 @@ module tb_ingest #(
   logic sample_valid;
   logic [PERIOD_W-1:0] sample_period;
   logic signed [SAMPLE_W-1:0] sample[NUM_CHANNELS];
+  logic tick_next;
+  logic tick_next_q;
   logic strobe_error;
   logic [NUM_CHANNELS-1:0] ramp_fail;
   logic [15:0] ramp_errors[NUM_CHANNELS];
@@ -41,6 +43,7 @@ module tb_ingest #(
       .echo_valid_i     (echo_valid),
       .echo_sample_i    (echo_sample),
       .tb_o             (tb),
+      .tick_next_o      (tick_next),
       .sample_valid_o   (sample_valid),
       .sample_period_o  (sample_period),
       .sample_o         (sample),
@@ -123,6 +126,7 @@ module tb_ingest #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_reset();
+      tick_next_q = 1'b0;
     end else begin
       logic tick;
       logic next_valid;
@@ -133,6 +137,10 @@ module tb_ingest #(
       if (tb.tick != tick) begin
         fail($sformatf("tick %b, expected %b", tb.tick, tick));
       end
+      if (tb.tick != tick_next_q) begin
+        fail($sformatf("tick %b, tick_next one cycle before %b", tb.tick, tick_next_q));
+      end
+      tick_next_q = tick_next;
       if (tb.period != period) begin
         fail($sformatf("period %0d, expected %0d", tb.period, period));
       end
