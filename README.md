@@ -246,8 +246,7 @@ buffers are counted apart.
   window and a 32-bit row position per channel on top of the budgeted rows and staging),
   delay trackers and aperture state about 99k against about 70k, beam sum 36,451. Storage
   over 4,096 bits still in flops: two halfband delay lines of the back end (6,209 and
-  11,419 bits), the cascade's 64 x 112-bit partner FIFO, whose sample written in one cycle
-  is compared in the next, and about 13.3k bits of element, window, gain and bank-register
+  11,419 bits) and about 13.3k bits of element, window, gain and bank-register
   tables in the configuration bank at 128 channels.
 - The aperture lookup is 112 cells under its 80k-cell limit. A channel-beam's weight can
   be up to three samples old, and one that enters the aperture takes the edge entry
