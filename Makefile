@@ -30,15 +30,16 @@ test:
 
 regress:
 	python3 dv/run.py --list dv/tests.txt --list dv/regress.txt
-# One run at a time: the 128-channel runs need several GB each.
-SYNTH_RUNS := chbuf128:lbf_chbuf:128 delaygen128:lbf_delaygen:128 apod128:lbf_apod:128 \
-              bfsum128:lbf_bfsum:128 top16:lbf_top:16
+# At most SYNTH_JOBS runs at once, the longest first, because a 128-channel run needs up
+# to 6 GB. SYNTH_LAUNCH may name a command that starts each run (a machine-wide slot).
+SYNTH_RUNS := top16:lbf_top:16 bfsum128:lbf_bfsum:128 apod128:lbf_apod:128 \
+              delaygen128:lbf_delaygen:128 chbuf128:lbf_chbuf:128
+SYNTH_JOBS ?= 3
+SYNTH_LAUNCH ?=
 
 synth:
-	@set -e; for run in $(SYNTH_RUNS); do \
-	  IFS=: read -r name top channels <<< "$$run"; \
-	  syn/run.sh $$name $$top $$channels; \
-	done
+	@printf '%s\n' $(SYNTH_RUNS) | tr ':' ' ' | \
+	  xargs -P $(SYNTH_JOBS) -L 1 $(SYNTH_LAUNCH) syn/run.sh
 	python3 syn/report.py build/syn $(foreach run,$(SYNTH_RUNS),$(firstword $(subst :, ,$(run))))
 
 formal:

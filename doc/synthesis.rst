@@ -2,9 +2,13 @@ Synthesis and timing
 ====================
 
 ``make synth`` maps the RTL to the SG13G2 standard cells and SRAM macros with Yosys and
-times the netlist with OpenSTA at 64 MHz. It runs one build at a time and then writes a
-table of cells, area, flops, macros and worst slack per run to ``build/syn/report.md``.
-The README carries the measured table.
+times the netlist with OpenSTA at 64 MHz. It runs up to three builds at once
+(``SYNTH_JOBS``), the longest first, and then writes a table of cells, area, flops, macros
+and worst slack per run to ``build/syn/report.md``. The README carries the measured table.
+
+A 128-channel run needs up to 6 GB, so three at once fit a 24 GB machine. On a machine
+shared with other builds, ``SYNTH_LAUNCH`` names a command that each run is started
+through, such as a script that waits for a free slot.
 
 Runs
 ----
@@ -95,11 +99,21 @@ Timing
 ------
 
 OpenSTA reads the repaired netlist with the same Liberty files, without wire parasitics
-and with an ideal clock. It reports the worst setup and hold slack, the total negative setup slack and
-the 20 worst setup paths (``setup_paths.txt``). Paths are grouped by where they start and
-end, and the table gives the worst slack between flops apart from the worst slack of a
-path that starts or ends at a port. In a unit run the port budgets of the SDC stand in for
-the neighbouring units, which is pessimistic where a port is driven straight by a flop.
+and with an ideal clock. It reports the worst setup and hold slack and the total negative
+setup slack. Every path is put in one of four classes by where it starts and ends: between
+flops or macros (reg2reg), from an input port (in2reg), to an output port (reg2out) and from
+port to port (in2out). For each class ``sta.tcl`` finds the worst path to every endpoint,
+writes the 20 worst setup paths and the 5 worst hold paths in full (``setup_paths.txt``,
+``hold_paths.txt``) and lists every endpoint that fails setup with its startpoint
+(``violations.txt``). In a unit run the port budgets of the SDC stand in for the
+neighbouring units, which is pessimistic where a port is driven straight by a flop.
+
+The classes are not ``group_path`` exceptions over register lists. Such an exception made
+each search carry a list of about 100,000 registers, and OpenSTA took 33 minutes on the
+16-channel block, most of it in the first path search. ``sta.tcl`` defines one group for the
+paths from input ports, leaves every other path in the clock group and splits both by the
+kind of endpoint, which gives the same worst path per endpoint and class. Each step's time
+since the start is written to ``sta.log``.
 
 Only data pins are timed. Recovery and removal checks are switched off in ``sta.tcl``,
 because the reset tree is built by the layout flow, and before that the unbuffered reset
@@ -121,9 +135,18 @@ repairs with delay cells.
 Report
 ------
 
-``report.py`` reads ``stat.json`` (Yosys), ``buffer.log`` (OpenROAD), ``timing.txt`` and
-``violations.txt`` (OpenSTA) of every run. A missing file, a value that does not parse, an
-unmapped cell or a latch fails the target with a non-zero exit. Flops are the
+Before Yosys starts, ``run.sh`` writes ``rtl.txt`` into the run folder with the git
+revision, whether ``rtl/`` had local changes and a hash of the files the run reads
+(``rtl_source.py``: the file list, every file it names and the include files). The report
+gives them for every run and marks a run whose hash differs from the RTL in the tree as not
+current, so a stale figure shows.
+
+``report.py`` reads ``rtl.txt``, ``stat.json`` (Yosys), ``buffer.log`` (OpenROAD),
+``sta.log``, ``timing.txt``, ``setup_paths.txt``, ``hold_paths.txt`` and
+``violations.txt`` (OpenSTA) and the run time of each step of every run. A missing file or
+section, a value that does not parse, an error in the OpenSTA log, an unmapped cell or a
+latch fails the target with a non-zero exit. So does a path report or an endpoint list whose
+worst slack disagrees with the summary, or a path group with paths and no path reported. Flops are the
 ``sg13g2_*df*`` cells and macros the ``RM_IHPSG13_*`` cells. Cells and area are counted
 before the fanout repair, whose buffers are given apart, and the area is the Liberty area
 of all cells and macros. Below the table the report groups the failing setup endpoints of

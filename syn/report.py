@@ -3,8 +3,10 @@
 
 usage: report.py <build/syn> <run> [<run> ...]
 
-Every run must have its Yosys statistics (stat.json) and its OpenSTA summary
-(timing.txt). A missing file or a line that does not parse fails with a non-zero exit.
+Every run must have its RTL record (rtl.txt), its Yosys statistics (stat.json), the fanout
+repair log, the OpenSTA summary (timing.txt), path reports and failing endpoints and the
+time of each step. A missing file, a missing section or a line that does not parse fails
+with a non-zero exit.
 """
 
 import json
@@ -12,12 +14,20 @@ import re
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from rtl_source import rtl_hash  # noqa: E402
+
 FLOP = re.compile(r"^sg13g2_s?df")
 LATCH = re.compile(r"^sg13g2_dl[lh]")
 MACRO = re.compile(r"^RM_IHPSG13_")
 STDCELL = re.compile(r"^sg13g2_")
 TIMING = re.compile(r"^(setup_wns|setup_tns|hold_wns|setup_wns_\w+) (-?\d+\.\d+|none)$")
 GROUPS = ("reg2reg", "in2reg", "reg2out", "in2out")
+SOURCE = re.compile(r"^(revision|rtl_local_changes|rtl_hash) (\S+)$")
+STEP_TIME = re.compile(r"^(\d+(?:\.\d+)?) s (\d+) kB$")
+STEPS = ("yosys", "buffer", "sta")
+PATH_SLACK = re.compile(r"^\s*(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)$")
+GROUP_HEADER = re.compile(r"^Group: (\w+), \d+ endpoints, the worst (\d+) reported$", re.MULTILINE)
 
 
 class ReportError(Exception):
@@ -94,15 +104,84 @@ def read_violations(path):
     groups = {}
     for line in path.read_text().splitlines():
         fields = line.split()
-        if len(fields) != 3:
+        if len(fields) != 4 or fields[1] not in GROUPS:
             raise ReportError(f"{path}: cannot parse '{line}'")
-        value, start, end = float(fields[0]), fields[1], fields[2]
+        value, start, end = float(fields[0]), fields[2], fields[3]
+        if value >= 0:
+            raise ReportError(f"{path}: endpoint with slack {value:.3f} listed as failing")
         key = (place(start), place(end))
         worst, count, example = groups.get(key, (0.0, 0, None))
         if example is None or value < worst:
             worst, example = value, (start, end)
         groups[key] = (worst, count + 1, example)
     return sorted(groups.items(), key=lambda item: item[1][0])
+
+
+def read_source(path):
+    """Revision, local changes and RTL hash recorded by run.sh."""
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    values = {}
+    for line in path.read_text().splitlines():
+        match = SOURCE.match(line.strip())
+        if not match or match.group(1) in values:
+            raise ReportError(f"{path}: cannot parse '{line}'")
+        values[match.group(1)] = match.group(2)
+    for key in ("revision", "rtl_local_changes", "rtl_hash"):
+        if key not in values:
+            raise ReportError(f"{path}: no {key}")
+    if values["rtl_local_changes"] not in ("yes", "no"):
+        raise ReportError(f"{path}: rtl_local_changes is '{values['rtl_local_changes']}'")
+    return values
+
+
+def read_times(run_dir):
+    """Wall time in minutes and peak memory in GB of each step."""
+    times = {}
+    for step in STEPS:
+        path = run_dir / f"{step}.time"
+        if not path.is_file():
+            raise ReportError(f"missing {path}")
+        lines = [line for line in path.read_text().splitlines() if line.strip()]
+        match = STEP_TIME.match(lines[-1].strip()) if lines else None
+        if not match or len(lines) != 1:
+            raise ReportError(f"{path}: cannot parse '{path.read_text().strip()}'")
+        times[step] = (float(match.group(1)) / 60, int(match.group(2)) / 1e6)
+    return times
+
+
+def read_path_report(path, expected_worst, groups):
+    """Path report of sta.tcl: a header per group, then one slack line per path."""
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    text = path.read_text()
+    slacks = []
+    for line in text.splitlines():
+        if "slack" in line:
+            match = PATH_SLACK.match(line)
+            if not match:
+                raise ReportError(f"{path}: cannot parse '{line}'")
+            slacks.append(float(match.group(1)))
+    headers = dict(GROUP_HEADER.findall(text))
+    if set(headers) != set(GROUPS):
+        raise ReportError(f"{path}: group headers {sorted(headers)}")
+    reported = sum(int(shown) for shown in headers.values())
+    if len(slacks) != reported:
+        raise ReportError(f"{path}: {len(slacks)} paths, headers give {reported}")
+    empty = {g for g in groups if int(headers[g]) == 0}
+    if empty:
+        raise ReportError(f"{path}: no path of group {sorted(empty)}")
+    if expected_worst is not None and abs(min(slacks) - expected_worst) > 0.0015:
+        raise ReportError(f"{path}: worst path {min(slacks):.3f} ns, summary {expected_worst:.3f} ns")
+    return slacks
+
+
+def read_sta_log(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    errors = [line for line in path.read_text().splitlines() if line.startswith("Error")]
+    if errors:
+        raise ReportError(f"{path}: {errors[0]}")
 
 
 def place(pin):
@@ -124,7 +203,10 @@ def read_run(run_dir):
     for path in (stat_path, timing_path):
         if not path.is_file():
             raise ReportError(f"missing {path}")
-    stat = json.loads(stat_path.read_text())
+    try:
+        stat = json.loads(stat_path.read_text())
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{stat_path}: {error}") from error
     modules = {name.lstrip("\\"): body for name, body in stat["modules"].items()}
     for body in modules.values():
         body["num_cells_by_type"] = {
@@ -143,34 +225,61 @@ def row(label, modules, name, count_memo):
             f"{figures['flops']:,} | {figures['macros']} |")
 
 
+def source_label(source, current_hash):
+    changes = " with local RTL changes" if source["rtl_local_changes"] == "yes" else ""
+    state = "" if source["rtl_hash"] == current_hash else " (not the current RTL)"
+    return f"`{source['revision']}`{changes}, `{source['rtl_hash']}`{state}"
+
+
 def main():
     if len(sys.argv) < 3:
         sys.exit("usage: report.py <build/syn> <run> [<run> ...]")
     base = Path(sys.argv[1])
     lines = []
     try:
+        current_hash = rtl_hash("rtl/lbf.f")
         lines.append("| Run | Top | Cells | Area (mm^2) | Flops | Macros | Repair buffers "
                      "| Worst setup slack (ns) | Flop to flop (ns) | At a port (ns) "
-                     "| TNS (ns) | Worst hold slack (ns) |")
-        lines.append("|---|---|---|---|---|---|---|---|---|---|---|---|")
+                     "| TNS (ns) | Worst hold slack (ns) | RTL revision, hash |")
+        lines.append("|---|---|---|---|---|---|---|---|---|---|---|---|---|")
+        time_lines = ["", "Run time of each step, wall clock (peak memory):", "",
+                      "| Run | Yosys (min) | Fanout repair (min) | OpenSTA (min) |",
+                      "|---|---|---|---|"]
         details = []
         for run in sys.argv[2:]:
-            top, modules, timing = read_run(base / run)
+            run_dir = base / run
+            source = read_source(run_dir / "rtl.txt")
+            top, modules, timing = read_run(run_dir)
             count_memo = {}
             figures = summarize(totals(modules, top, count_memo))
             if figures["latches"]:
                 raise ReportError(f"{run}: {figures['latches']} latches")
             total_area = area(modules, top) / 1e6
-            buffers = read_buffers(base / run / "buffer.log")
+            buffers = read_buffers(run_dir / "buffer.log")
+            read_sta_log(run_dir / "sta.log")
+            groups = {g for g in GROUPS if timing[f"setup_wns_{g}"] is not None}
+            read_path_report(run_dir / "setup_paths.txt", timing["setup_wns"], groups)
+            read_path_report(run_dir / "hold_paths.txt", timing["hold_wns"], set())
+            times = read_times(run_dir)
             lines.append(
                 f"| {run} | {top} | {figures['cells']:,} | {total_area:.3f} | "
                 f"{figures['flops']:,} | {figures['macros']} | {buffers:,} | "
                 f"{timing['setup_wns']:.3f} | {slack(timing['setup_wns_reg2reg'])} | "
                 f"{slack(timing['port_wns'])} | {timing['setup_tns']:.1f} | "
-                f"{timing['hold_wns']:.3f} |")
+                f"{timing['hold_wns']:.3f} | {source_label(source, current_hash)} |")
+            time_lines.append(f"| {run} | " + " | ".join(
+                f"{minutes:.1f} ({memory:.1f} GB)" for minutes, memory in
+                (times[step] for step in STEPS)) + " |")
 
             # FAILING PATHS
-            violations = read_violations(base / run / "violations.txt")
+            violations = read_violations(run_dir / "violations.txt")
+            failing = timing["setup_wns"] < 0
+            if failing != bool(violations):
+                raise ReportError(f"{run}: violations.txt does not match setup_wns "
+                                  f"{timing['setup_wns']:.3f}")
+            if violations and abs(violations[0][1][0] - timing["setup_wns"]) > 0.0015:
+                raise ReportError(f"{run}: worst failing endpoint {violations[0][1][0]:.3f} ns, "
+                                  f"summary {timing['setup_wns']:.3f} ns")
             details.append("")
             if violations:
                 details.append(f"{run}, failing setup endpoints by start and end instance:")
@@ -194,11 +303,11 @@ def main():
                     text = row(cell_type, modules, cell_type, count_memo)
                     label, rest = text.split(" | ", 1)
                     details.append(f"{label} | {number} | {rest}")
-    except (ReportError, KeyError, ValueError, json.JSONDecodeError) as error:
+    except (ReportError, KeyError, ValueError, OSError) as error:
         print(f"synthesis report: {error}", file=sys.stderr)
         sys.exit(1)
 
-    text = "\n".join(lines + details) + "\n"
+    text = "\n".join(lines + time_lines + details) + "\n"
     (base / "report.md").write_text(text)
     print(text, end="")
 

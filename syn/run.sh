@@ -9,6 +9,10 @@ export LBF_PERIOD_PS=15625
 export TMPDIR=/tmp
 rm -rf "$LBF_OUT"
 mkdir -p "$LBF_OUT"
+
+# The RTL this run reads, so that a figure taken on older RTL can be told apart.
+python3 syn/rtl_source.py rtl/lbf.f > "$LBF_OUT/rtl.txt"
+
 echo "synth $name: yosys $LBF_TOP, NUM_CHANNELS=$LBF_CHANNELS"
 /usr/bin/time -f "%e s %M kB" -o "$LBF_OUT/yosys.time" yosys -q -l "$LBF_OUT/yosys.log" -c syn/synth.tcl
 echo "synth $name: openroad fanout repair"
@@ -16,3 +20,4 @@ echo "synth $name: openroad fanout repair"
 echo "synth $name: sta"
 /usr/bin/time -f "%e s %M kB" -o "$LBF_OUT/sta.time" sta -no_splash -exit syn/sta.tcl > "$LBF_OUT/sta.log" 2>&1
 rm -f "$LBF_OUT/dedup.il" "$LBF_OUT/netlist_buffered.v"
+echo "synth $name: done"
