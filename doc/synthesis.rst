@@ -108,12 +108,13 @@ writes the 20 worst setup paths and the 5 worst hold paths in full (``setup_path
 (``violations.txt``). In a unit run the port budgets of the SDC stand in for the
 neighbouring units, which is pessimistic where a port is driven straight by a flop.
 
-The classes are not ``group_path`` exceptions over register lists. Such an exception made
-each search carry a list of about 100,000 registers, and OpenSTA took 33 minutes on the
-16-channel block, most of it in the first path search. ``sta.tcl`` defines one group for the
-paths from input ports, leaves every other path in the clock group and splits both by the
-kind of endpoint, which gives the same worst path per endpoint and class. Each step's time
-since the start is written to ``sta.log``.
+The classes are not ``group_path`` exceptions over register lists. With four such groups,
+each naming about 100,000 flops and macros, OpenSTA took 33 minutes on the 16-channel block,
+and a path search that carries an exception over a long pin list is slow in OpenSTA.
+``sta.tcl`` defines one group for the paths from input ports, leaves every other path in the
+clock group and splits both by the kind of endpoint. This gives the same worst path per
+endpoint and class as the four groups did, which we checked on a small netlist with paths of
+every class. Each step's time since the start is written to ``sta.log``.
 
 Only data pins are timed. Recovery and removal checks are switched off in ``sta.tcl``,
 because the reset tree is built by the layout flow, and before that the unbuffered reset
