@@ -86,7 +86,8 @@ runs `fe_delay_phased128`, `fe_delay_convex128` and `fe_frame45_128`, the delay-
 unit run `dg_unit128`, the 128-channel accuracy run `top_accuracy_128`, and the reseeded
 runs `packer_overrun_reseed`, `ddc_lines_reseed`, `framer_identity_reseed`,
 `cascade_unit_reseed`, `top_random_traffic_2` to `_4`, `top_cascade_random_2` and `_3`,
-and `fe_random_2` and `_3`. `make synth` runs outside CI (about two hours).
+and `fe_random_2` and `_3`. `make synth` runs outside CI, three runs at once (its run time
+as a whole has not been measured).
 
 The expected self-test signature in `rtl/lbf_selftest_sig_pkg.sv` is generated from the
 reference model by `python3 dv/model/gen_selftest_signature.py` (`--check` compares the
@@ -139,8 +140,9 @@ Other results:
   `fe_delay_phased128`, `fe_delay_convex128` and `fe_frame45_128` come from the delay
   generator as it is, before the cascade and the self-test were wired in, and
   `top_accuracy_128` ran on the new back end before the merge.
-- The SG13G2 SRAM macro models pass the channel-buffer unit test and a top-level
-  unit-spectrum line (`chbuf_unit_16_macros`, `top_unit_spectrum_macros`).
+- The SG13G2 SRAM macro models pass the channel-buffer unit test, the cascade unit test
+  and a top-level unit-spectrum line (`chbuf_unit_16_macros`, `cascade_unit_macros`,
+  `top_unit_spectrum_macros`).
 - `make formal` proves by induction on an 8-channel control block that no line straddles
   two generations, that the scan entry comes from the descriptor's bank, that no swap
   happens during admission and that the shadow is never written while its lines are in
@@ -226,6 +228,13 @@ buffers are counted apart.
 | `apod128` (earlier 64-to-1 lookup) | 689,519 | 10.59 | 44,630 | 0 | 24,586 | -54.012 | -46.409 | -54.012 | 0.223 |
 | `bfsum128` | 1,602,186 | 18.51 | 36,451 | 0 | 35,868 | -3.875 | 4.969 | -3.875 | 0.199 |
 
+The Yosys step of `top16` was run again on revision `5d167a3` (the current RTL apart from
+the cascade partner FIFO, which was still in flops): 1,047,861 cells, 22.15 mm^2,
+127,712 flops and 51 macros, in 62 minutes on a shared, heavily loaded machine. Its fanout
+repair did not finish in the time available, so that revision has no timing. The table
+that `make synth` writes now gives the git revision and RTL hash of every run and marks a
+run taken on other RTL than the tree's.
+
 ## Known issues
 
 - Timing is not met. `make synth` shows a -11.5 ns path in the 16-channel block from the
@@ -234,9 +243,11 @@ buffers are counted apart.
   on the time base. The 128-channel unit runs fail at their ports, where the SDC's input
   budget meets unbuffered time-base nets of over 1,000 loads. No path has been pipelined
   yet.
-- The `make synth` figures below were taken with the flow's scripts on the RTL as it was
-  before the cascade, the self-test, the 19-tap decimation and the staggered aperture
-  refresh were added, and have not been taken again since. The `apod128` row is the
+- The `make synth` timing figures above were taken with the flow's scripts on the RTL as
+  it was before the cascade, the self-test, the 19-tap decimation and the staggered
+  aperture refresh were added, and have not been taken again since. The path classes of
+  the faster `sta.tcl` were checked against the earlier path groups on a small netlist
+  only, not yet on a full run, and no run of `make synth` as a whole has been made. The `apod128` row is the
   earlier 64-to-1 lookup. The whole block at 128 channels is not synthesized, because its
   fanout repair needs more memory than the 24 GB machine gives one run.
 - There is no layout: `make pnr` is not set up.
