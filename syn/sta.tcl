@@ -23,9 +23,9 @@ set sta_recovery_removal_checks_enabled 0
 
 # PATH GROUPS
 # Paths that start at an input port form one group and every other path stays in the clock
-# group. A group defined by a register list makes every search carry that list and took
-# half an hour on the 16-channel block, so reg2reg, in2reg, reg2out and in2out are sorted
-# out below by the kind of startpoint and endpoint of each path.
+# group. With four groups over register lists instead, OpenSTA took 33 minutes on the
+# 16-channel block. reg2reg, in2reg, reg2out and in2out are sorted out below by the kind of
+# startpoint and endpoint of each path.
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 group_path -name from_input -from $inputs
 set all_paths 100000000
