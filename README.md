@@ -228,26 +228,36 @@ buffers are counted apart.
 | `apod128` (earlier 64-to-1 lookup) | 689,519 | 10.59 | 44,630 | 0 | 24,586 | -54.012 | -46.409 | -54.012 | 0.223 |
 | `bfsum128` | 1,602,186 | 18.51 | 36,451 | 0 | 35,868 | -3.875 | 4.969 | -3.875 | 0.199 |
 
-The Yosys step of `top16` was run again on revision `5d167a3` (the current RTL apart from
-the cascade partner FIFO, which was still in flops): 1,047,861 cells, 22.15 mm^2,
-127,712 flops and 51 macros, in 62 minutes on a shared, heavily loaded machine. Its fanout
-repair did not finish in the time available, so that revision has no timing. The table
-that `make synth` writes now gives the git revision and RTL hash of every run and marks a
-run taken on other RTL than the tree's.
+`top16` was run again on revision `5d167a3`, the current RTL apart from the cascade
+partner FIFO, which was still in flops (`make synth`'s scripts, one run, on a heavily
+loaded shared machine):
+
+| Run | Cells | Area (mm^2) | Flops | Macros | Repair buffers | Worst setup (ns) | Flop to flop (ns) | At a port (ns) | Worst hold (ns) | Yosys, repair, OpenSTA (min) |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `top16` (`lbf_top`, 16 channels) | 1,047,861 | 22.15 | 127,712 | 51 | 4,811 | -11.359 | -11.359 | 2.600 | -0.799 | 62, 36, 3.4 |
+
+Its failing setup endpoints (35,693, TNS -57,504 ns) start at the scan-table SRAM of the
+configuration bank and end in the 128-bit CRC-32 update (-11.36 ns), or start at the
+ingest's tick register and end in the back end's decimation stages (-3.40 ns), the
+aperture pairs (-3.15 ns) and the channel-buffer groups (-1.47 ns). OpenSTA took
+3.4 minutes with the path classes of `sta.tcl`, against 33 minutes with the earlier path
+groups. The table that `make synth` writes gives the git revision and RTL hash of every
+run and marks a run taken on other RTL than the tree's.
 
 ## Known issues
 
-- Timing is not met. `make synth` shows a -11.5 ns path in the 16-channel block from the
-  scan-table SRAM of the configuration bank through the 128-bit CRC-32 update, and a
-  -1.2 ns path from the ingest into the channel-buffer groups, most of it a buffer chain
-  on the time base. The 128-channel unit runs fail at their ports, where the SDC's input
+- Timing is not met. `make synth` shows a -11.4 ns path in the 16-channel block from the
+  scan-table SRAM of the configuration bank through the 128-bit CRC-32 update, and paths
+  of up to -3.4 ns from the ingest's tick register into the back end, the aperture and the
+  channel buffer, the time-base fanout. The 128-channel unit runs fail at their ports, where the SDC's input
   budget meets unbuffered time-base nets of over 1,000 loads. No path has been pipelined
   yet.
 - The `make synth` timing figures above were taken with the flow's scripts on the RTL as
   it was before the cascade, the self-test, the 19-tap decimation and the staggered
-  aperture refresh were added, and have not been taken again since. The path classes of
-  the faster `sta.tcl` were checked against the earlier path groups on a small netlist
-  only, not yet on a full run, and no run of `make synth` as a whole has been made. The `apod128` row is the
+  aperture refresh were added, and have not been taken again since, except `top16`. The
+  path classes of the faster `sta.tcl` were checked against the earlier path groups on a
+  small netlist only, not on a full run, and no run of `make synth` as a whole has been
+  made. The cascade partner FIFO in a RAM has not been timed. The `apod128` row is the
   earlier 64-to-1 lookup. The whole block at 128 channels is not synthesized, because its
   fanout repair needs more memory than the 24 GB machine gives one run.
 - There is no layout: `make pnr` is not set up.
