@@ -216,8 +216,8 @@ Other results:
 `make synth` maps to the SG13G2 cells and SRAM macros and times at 64 MHz at the slow
 corner (`doc/synthesis.rst`). The figures below were taken with its scripts run by run
 (`syn/run.sh`, then `syn/report.py`), on the RTL before the cascade, the self-test, the
-19-tap decimation and the staggered aperture refresh were added, and they have not been
-taken since (see the known issues). Cells and area are before the fanout repair, whose
+19-tap decimation and the staggered aperture refresh were added. Only `top16` has been
+taken again since (below). Cells and area are before the fanout repair, whose
 buffers are counted apart.
 
 | Run | Cells | Area (mm^2) | Flops | Macros | Repair buffers | Worst setup (ns) | Flop to flop (ns) | At a port (ns) | Worst hold (ns) |
