@@ -109,10 +109,10 @@ writes the 20 worst setup paths and the 5 worst hold paths in full (``setup_path
 neighbouring units, which is pessimistic where a port is driven straight by a flop.
 
 The classes are not ``group_path`` exceptions over register lists. With four such groups,
-each naming about 100,000 flops and macros, OpenSTA took 33 minutes on the 16-channel block,
-because a path search that carries an exception over a long pin list is slow in OpenSTA.
-With the classes below it took 3.4 minutes on the current block, of which 2.3 minutes are
-the setup path search.
+each naming about 100,000 flops and macros, OpenSTA took 33 minutes on the 16-channel
+block, because every path search carries those exceptions. With the classes below it took
+3.4 minutes on the current block, 2.3 of them in the setup path search. The earlier script
+was not run again on the current block.
 ``sta.tcl`` defines one group for the paths from input ports, leaves every other path in the
 clock group and splits both by the kind of endpoint. This gives the same worst path per
 endpoint and class as the four groups did, which we checked on a small netlist with paths of
