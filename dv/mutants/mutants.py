@@ -3,6 +3,7 @@
 
 import argparse
 import csv
+import difflib
 import os
 import re
 import shutil
@@ -27,6 +28,7 @@ FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "seed"]
 RETIRED_FIELDS = FIELDS + ["reason"]
 PER_UNIT = 6
 SELECT = "lbf_mutant_pkg::selected"
+MACROS = "LBF_SG13G2_MACROS"
 
 sys.path.insert(0, str(ROOT / "dv"))
 from run import build_key, parse_list  # noqa: E402
@@ -47,6 +49,13 @@ OPERATORS = [
     (r"!(?=[a-z_(])", ""),
     (r"(?<=\s)&(?=\s)", "|"),
     (r"(?<=\s)\|(?=\s)", "&"),
+    # Added later, at the end, so that the first fault of every earlier line stays the same.
+    (r"(?<=\s)\^(?=\s)", "|"),
+    (r"(?<=\s)>>(?=\s)", "<<"),
+    (r"(?<=\s)<<(?=\s)", ">>"),
+    (r"(?<![\w'])'0(?![\w'])", "'1"),
+    (r"(?<![\w'])'1(?![\w'])", "'0"),
+    (r"(?<=[=(] )([a-z_][\w.]*) \?", r"!\1 ?"),
 ]
 CONTROL = re.compile(r"\b(if|case|state|valid|ready|last|first|busy|done|full|empty|count|ptr)\w*")
 
@@ -110,16 +119,20 @@ def relocate(rows, base=ROOT):
 
 # DRAW
 
-def candidates(path):
+def drawable_lines(path):
+    """(number, text, code) of every line of a file that a mutant may be drawn on."""
     lines = []
     inactive = []
     open_assertion = 0
-    for number, text in enumerate((ROOT / path).read_text().splitlines(), 1):
+    texts = (ROOT / path).read_text().splitlines()
+    for number, text in enumerate(texts, 1):
         code = text.split("//")[0]
 
+        # The macro mapping of the RAM wrappers is simulated by the macro-model tests, other
+        # macro-only branches are not simulated.
         directive = code.strip().split()
         if directive and directive[0] in ("`ifdef", "`ifndef"):
-            inactive.append(directive[0] == "`ifdef")
+            inactive.append(directive[0] == "`ifdef" and directive[1:2] != [MACROS])
             continue
         if directive and directive[0] == "`else" and inactive:
             inactive[-1] = not inactive[-1]
@@ -133,45 +146,183 @@ def candidates(path):
         if open_assertion or "assert" in code or "LBF_" in code or re.search(r"\|->|\|=>|##|\$past|\$stable", code):
             open_assertion = max(0, open_assertion + depth)
             continue
-        # Macro-only branches are not simulated.
         if any(inactive) or code.rstrip().endswith("\\"):
             continue
         if code.strip().startswith(("`", "import", "localparam", "parameter")):
             continue
 
-        # A loop bound mutant only adds a pass past the array ends, which every tool drops.
+        # Loop headers are left out. A bound mutant mostly adds a pass past the array end,
+        # whose write the language ignores and whose read it does not, so it needs its own
+        # argument rather than a test.
         if re.match(r"\s*for\s*\(", code):
             continue
-        for pattern, replacement in OPERATORS:
-            if re.search(pattern, code):
-                mutated = re.sub(pattern, replacement, code, count=1)
-                if "<=" in pattern + replacement and "<=" in code and "if" not in code:
-                    continue
-                kind = "control" if CONTROL.search(code) else "data"
-                lines.append((path, number, kind, text.strip(), (mutated + text[len(code):]).strip()))
-                break
+        # A parameter check is an assertion at elaboration, and the tests build with
+        # -Wno-fatal, which turns its $error into a warning.
+        following = next((t for t in texts[number:] if t.strip()), "")
+        if re.search(r"\$(error|fatal)\b", following):
+            continue
+        lines.append((number, text, code))
     return lines
+
+
+def faults(path, number, text, code):
+    """Every fault of the fixed operator list on one line, in list order."""
+    found = []
+    for pattern, replacement in OPERATORS:
+        if not re.search(pattern, code):
+            continue
+        if "<=" in pattern + replacement and "<=" in code and "if" not in code:
+            continue
+        mutated = re.sub(pattern, replacement, code, count=1)
+        kind = "control" if CONTROL.search(code) else "data"
+        fault = (path, number, kind, text.strip(), (mutated + text[len(code):]).strip())
+        if fault[4] != fault[3] and fault not in found:
+            found.append(fault)
+    return found
+
+
+def candidates(path):
+    """The first fault of the operator list on every drawable line."""
+    lines = []
+    for number, text, code in drawable_lines(path):
+        found = faults(path, number, text, code)
+        if found:
+            lines.append(found[0])
+    return lines
+
+
+def second_faults(path):
+    """Every fault after the first on each drawable line, for files with few lines."""
+    return [f for number, text, code in drawable_lines(path) for f in faults(path, number, text, code)[1:]]
+
+
+def git(*args):
+    result = subprocess.run(["git", *args], cwd=ROOT, capture_output=True, text=True)
+    return result.stdout if result.returncode == 0 else None
+
+
+class Anchors:
+    """Earlier versions of the table and the RTL, to follow a row's line through an edit.
+
+    A row's line number belongs to the version of its file in which the line holds the row's
+    old text. The working table is tried first, then the table of each earlier commit that
+    changed it, newest first.
+    """
+
+    DEPTH = 40
+
+    def __init__(self):
+        self.commits = (git("log", "--format=%H", f"-n{self.DEPTH}", "--", str(TABLE.relative_to(ROOT))) or "").split()
+        self.tables = {}
+        self.files = {}
+
+    def table(self, commit):
+        if commit not in self.tables:
+            text = git("show", f"{commit}:{TABLE.relative_to(ROOT)}") or ""
+            rows = list(csv.DictReader(text.splitlines(), delimiter="\t")) if text else []
+            self.tables[commit] = {r["id"]: r for r in rows}
+        return self.tables[commit]
+
+    def file(self, commit, path):
+        if (commit, path) not in self.files:
+            if commit is None:
+                text = (ROOT / path).read_text() if (ROOT / path).exists() else None
+            else:
+                text = git("show", f"{commit}:{path}")
+            self.files[commit, path] = None if text is None else [t.strip() for t in text.splitlines()]
+        return self.files[commit, path]
+
+    def anchor(self, row):
+        """(lines, index) of the newest file version in which the row's line holds its text."""
+        tries = [(row["line"], commit) for commit in ["HEAD"] + self.commits]
+        for commit in self.commits:
+            seen = self.table(commit).get(row["id"])
+            if seen and seen["file"] == row["file"] and seen["old"] == row["old"]:
+                tries.append((seen["line"], commit))
+        for line, commit in tries:
+            lines = self.file(commit, row["file"])
+            index = int(line) - 1
+            if lines and index < len(lines) and lines[index] == row["old"]:
+                return lines, index
+        return None
+
+
+def locate(row, anchors):
+    """The new line number of a row and how it was found, or None and why it is gone.
+
+    The row's line is followed through the diff from the file version it was drawn on to the
+    working file. A line that the diff changed is looked for by its text, and a text found
+    more than once takes the copy nearest to where the diff puts it.
+    """
+    lines = anchors.file(None, row["file"])
+    if lines is None:
+        return None, "file gone"
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index] == row["old"]:
+        return index + 1, "in place"
+    hits = [i for i, text in enumerate(lines) if text == row["old"]]
+    if not hits:
+        return None, "line gone"
+    found = anchors.anchor(row)
+    expected = index
+    if found:
+        old_lines, old_index = found
+        matcher = difflib.SequenceMatcher(None, old_lines, lines, autojunk=False)
+        for tag, i1, i2, j1, j2 in matcher.get_opcodes():
+            if i1 <= old_index < i2:
+                if tag == "equal":
+                    return j1 + old_index - i1 + 1, "followed through the diff"
+                expected = j1
+                break
+    if len(hits) == 1:
+        return hits[0] + 1, "found by its text"
+    nearest = min(hits, key=lambda i: (abs(i - expected), i))
+    return nearest + 1, f"nearest of {len(hits)} copies of its text"
+
+
+def retire_and_move(rows, retired, quiet=False):
+    """Moves every row to its line, and retires rows whose line is gone or that do not build."""
+    results = {r["id"]: r for r in read_tsv(WORK / "results.tsv")}
+    anchors = Anchors()
+    leaving, moved = [], []
+    for row in rows:
+        number, how = locate(row, anchors)
+        if number is None:
+            leaving.append((row, how))
+        elif str(number) != row["line"]:
+            moved.append((row, row["line"], number, how))
+            row["line"] = str(number)
+    leaving += [(r, "does not build") for r in rows
+                if results.get(r["id"], {}).get("verdict") == "not built" and r not in [x[0] for x in leaving]]
+    for row, reason in leaving:
+        rows.remove(row)
+        retired.append(dict(row, reason=reason))
+    for row, before, after, how in moved:
+        print(f"{row['id']} moved {row['file']}:{before} -> {after} ({how})")
+    for row, reason in leaving:
+        print(f"{row['id']} retired {row['file']}:{row['line']} ({reason})")
+    return leaving, moved
 
 
 def draw(seed, skip):
     units = read_units()
     rows = read_tsv(TABLE)
     retired = read_tsv(RETIRED)
-    results = {r["id"]: r for r in read_tsv(WORK / "results.tsv")}
 
     # Rows that left the table are kept in retired.tsv with their reason.
-    leaving = relocate(rows)
-    leaving += [(r, "does not build") for r in rows if results.get(r["id"], {}).get("verdict") == "not built"]
-    for row, reason in leaving:
-        rows.remove(row)
-        retired.append(dict(row, reason=reason))
+    leaving, moved = retire_and_move(rows, retired)
 
     taken = {(r["file"], r["line"]) for r in rows}
     used = {(r["file"], r["old"]) for r in rows + retired}
+    faulted = {(r["file"], r["old"], r["new"]) for r in rows + retired}
     files = [f for f in logic_files() if tests_of(units, Path(f).name)
              and not (skip and re.fullmatch(skip, Path(f).name))]
     pool = [c for f in files for c in candidates(f)
             if (c[0], str(c[1])) not in taken and (c[0], c[3]) not in used]
+    # Second faults on lines already drawn, for files with fewer than six lines.
+    second = [c for f in files for c in candidates(f) + second_faults(f)
+              if (c[0], c[3], c[4]) not in faulted and c not in pool]
+    pool += second
     listing = "\n".join(str(i) for i in range(len(pool)))
     source = WORK / f"seed_{seed}"
     source.parent.mkdir(parents=True, exist_ok=True)
@@ -182,31 +333,55 @@ def draw(seed, skip):
     # Half control where the file has control lines, six rows a file in all.
     shuffled = [pool[int(i)] for i in order]
     next_id = max((int(r["id"][1:]) for r in rows + retired), default=0) + 1
+    added = []
+    short = []
     for path in files:
         own = [r for r in rows if r["file"] == path]
         need = PER_UNIT - len(own)
         if need <= 0:
             continue
-        mine = [c for c in shuffled if c[0] == path]
+        mine = [c for c in shuffled if c[0] == path and c not in second]
         control = [c for c in mine if c[2] == "control"]
         data = [c for c in mine if c[2] == "data"]
         want_control = max(0, PER_UNIT // 2 - sum(r["kind"] == "control" for r in own))
         picked = control[:min(want_control, need)]
         picked += data[:need - len(picked)]
         picked += [c for c in control if c not in picked][:need - len(picked)]
-        picked.sort(key=lambda c: mine.index(c))
+        # A file short of fresh lines takes second faults, one a line before any line takes
+        # a third, so that its faults spread over its lines.
+        extra = [c for c in shuffled if c[0] == path and c in second]
+        while len(picked) < need and extra:
+            faults_on = {}
+            for r in own:
+                faults_on[r["old"]] = faults_on.get(r["old"], 0) + 1
+            for c in picked:
+                faults_on[c[3]] = faults_on.get(c[3], 0) + 1
+            fewest = min(faults_on.get(c[3], 0) for c in extra)
+            choice = next(c for c in extra if faults_on.get(c[3], 0) == fewest)
+            picked.append(choice)
+            extra = [c for c in extra if c != choice and (c[3], c[4]) != (choice[3], choice[4])]
+        picked.sort(key=lambda c: shuffled.index(c))
         for path_, number, kind, old, new in picked:
-            rows.append(dict(id=f"M{next_id:02d}", file=path_, line=str(number), kind=kind,
-                             old=old, new=new, test="-", seed=str(seed)))
+            row = dict(id=f"M{next_id:02d}", file=path_, line=str(number), kind=kind,
+                       old=old, new=new, test="-", seed=str(seed))
+            rows.append(row)
+            added.append(row)
             next_id += 1
-        if len(own) + len(picked) < PER_UNIT:
-            print(f"{path}: only {len(own) + len(picked)} lines can be drawn")
+        if 0 < len(own) + len(picked) < PER_UNIT:
+            short.append(f"{path}: only {len(own) + len(picked)} faults can be drawn")
     write_tsv(TABLE, rows, FIELDS)
     if retired:
         write_tsv(RETIRED, retired, RETIRED_FIELDS)
-    for row, reason in leaving:
-        print(f"{row['id']} left the table: {reason}")
-    print(f"{len(rows)} rows")
+    for row in added:
+        print(f"{row['id']} drawn {row['file']}:{row['line']} seed {seed}: {row['old']}  ->  {row['new']}")
+    for line in short:
+        print(line)
+    for path in files:
+        if not candidates(path) and not second_faults(path) and not any(r["file"] == path for r in rows):
+            logic = re.search(r"^\s*(assign|always)", (ROOT / path).read_text(), re.M)
+            print(f"{path}: " + ("no line that the operator list applies to" if logic else
+                                 "instances only, no logic to draw"))
+    print(f"{len(moved)} moved, {len(leaving)} retired, {len(added)} drawn, {len(rows)} rows")
 
 
 # SCHEMA
@@ -695,6 +870,10 @@ def main():
     draw_cmd = sub.add_parser("draw")
     draw_cmd.add_argument("--seed", type=int, required=True)
     draw_cmd.add_argument("--skip", help="file name pattern left out of this draw")
+    refresh_cmd = sub.add_parser("refresh", help="follow every row to its line after RTL edits, "
+                                 "retire rows whose line is gone and draw their replacements")
+    refresh_cmd.add_argument("--seed", type=int, required=True)
+    refresh_cmd.add_argument("--skip", help="file name pattern left out of this draw")
     sub.add_parser("record")
     sub.add_parser("report")
     run_cmd = sub.add_parser("run")
@@ -703,7 +882,7 @@ def main():
     run_cmd.add_argument("--threads", type=int, default=2, help="Verilator build threads per copy")
     run_cmd.add_argument("--plain", action="store_true", help="plain copies only, no schema phase")
     args = parser.parse_args()
-    if args.command == "draw":
+    if args.command in ("draw", "refresh"):
         draw(args.seed, args.skip)
         return 0
     if args.command == "record":
