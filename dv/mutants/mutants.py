@@ -280,8 +280,13 @@ def locate(row, anchors):
     return nearest + 1, f"nearest of {len(hits)} copies of its text"
 
 
-def retire_and_move(rows, retired, quiet=False):
-    """Moves every row to its line, and retires rows whose line is gone or that do not build."""
+def retire_and_move(rows, retired, unbuilt=()):
+    """Moves every row to its line, and retires rows whose line is gone or that do not build.
+
+    A row does not build if its last run says so, or if it is named in unbuilt because the
+    elaboration of make elab (slang) or of make synth rejects it, which the simulator of the
+    mutant runs lets pass with a warning.
+    """
     results = {r["id"]: r for r in read_tsv(WORK / "results.tsv")}
     anchors = Anchors()
     leaving, moved = [], []
@@ -293,7 +298,8 @@ def retire_and_move(rows, retired, quiet=False):
             moved.append((row, row["line"], number, how))
             row["line"] = str(number)
     leaving += [(r, "does not build") for r in rows
-                if results.get(r["id"], {}).get("verdict") == "not built" and r not in [x[0] for x in leaving]]
+                if (results.get(r["id"], {}).get("verdict") == "not built" or r["id"] in unbuilt)
+                and r not in [x[0] for x in leaving]]
     for row, reason in leaving:
         rows.remove(row)
         retired.append(dict(row, reason=reason))
@@ -304,13 +310,59 @@ def retire_and_move(rows, retired, quiet=False):
     return leaving, moved
 
 
-def draw(seed, skip):
+ELAB_SIZES = ("16", "128")
+
+
+def in_macro_branch(path, number):
+    """True if a line lies in the SRAM macro mapping, between `ifdef LBF_SG13G2_MACROS and its `else."""
+    stack = []
+    for text in (ROOT / path).read_text().splitlines()[: number - 1]:
+        directive = text.split("//")[0].split()
+        if directive and directive[0] in ("`ifdef", "`ifndef"):
+            stack.append(directive[:2] == ["`ifdef", MACROS])
+        elif directive and directive[0] == "`else" and stack:
+            stack[-1] = False
+        elif directive and directive[0] == "`endif" and stack:
+            stack.pop()
+    return any(stack)
+
+
+def elaborates(row):
+    """True if slang elaborates the top level with the row's fault, at each size of make elab.
+
+    A fault in the SRAM macro mapping is elaborated with the macro models, as make synth
+    reads it.
+    """
+    copy = WORK / "elab" / row["id"]
+    copy.mkdir(parents=True, exist_ok=True)
+    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    mutated = copy / Path(row["file"]).name
+    mutated.write_text("".join(lines))
+    files = [str(mutated) if f.strip() == row["file"] else f.strip()
+             for f in (ROOT / "rtl" / "lbf.f").read_text().splitlines() if f.strip()]
+    macros = in_macro_branch(row["file"], int(row["line"]))
+    extra = ["-f", "dv/tb/sg13g2_sram.f"] if macros else []
+    for size in ELAB_SIZES:
+        result = subprocess.run(["slang", "-q", *files, *extra, "--top", "lbf_top", "-G", f"NUM_CHANNELS={size}"],
+                                cwd=ROOT, capture_output=True, text=True)
+        if result.returncode != 0:
+            return False
+    return True
+
+
+def draw(seed, skip, unbuilt=()):
     units = read_units()
     rows = read_tsv(TABLE)
     retired = read_tsv(RETIRED)
+    unknown = [i for i in unbuilt if i not in {r["id"] for r in rows}]
+    if unknown:
+        sys.exit(f"not in the table: {' '.join(unknown)}")
 
     # Rows that left the table are kept in retired.tsv with their reason.
-    leaving, moved = retire_and_move(rows, retired)
+    leaving, moved = retire_and_move(rows, retired, unbuilt)
 
     taken = {(r["file"], r["line"]) for r in rows}
     used = {(r["file"], r["old"]) for r in rows + retired}
@@ -374,6 +426,12 @@ def draw(seed, skip):
         write_tsv(RETIRED, retired, RETIRED_FIELDS)
     for row in added:
         print(f"{row['id']} drawn {row['file']}:{row['line']} seed {seed}: {row['old']}  ->  {row['new']}")
+    # A new row that slang cannot elaborate does not build, and is replaced at once.
+    failed = [row["id"] for row in added if not elaborates(row)]
+    if failed:
+        print(f"{' '.join(failed)} not elaborated by slang, drawing again")
+        draw(seed, skip, failed)
+        return
     for line in short:
         print(line)
     for path in files:
@@ -874,6 +932,8 @@ def main():
                                  "retire rows whose line is gone and draw their replacements")
     refresh_cmd.add_argument("--seed", type=int, required=True)
     refresh_cmd.add_argument("--skip", help="file name pattern left out of this draw")
+    refresh_cmd.add_argument("--not-built", nargs="+", default=[], metavar="ID",
+                             help="rows that make elab or make synth cannot elaborate")
     sub.add_parser("record")
     sub.add_parser("report")
     run_cmd = sub.add_parser("run")
@@ -883,7 +943,7 @@ def main():
     run_cmd.add_argument("--plain", action="store_true", help="plain copies only, no schema phase")
     args = parser.parse_args()
     if args.command in ("draw", "refresh"):
-        draw(args.seed, args.skip)
+        draw(args.seed, args.skip, getattr(args, "not_built", []))
         return 0
     if args.command == "record":
         record()

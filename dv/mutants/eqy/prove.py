@@ -3,6 +3,7 @@
 
 import argparse
 import csv
+import re
 import subprocess
 from concurrent.futures import ThreadPoolExecutor
 import sys
@@ -16,16 +17,49 @@ sys.path.insert(0, str(HERE.parent))
 from mutants import relocate  # noqa: E402
 
 
+EDIT = re.compile(r"^#! (gold|gate|both) (.+?) => (.*)$")
+
+
+def edits(mutant):
+    """Copy edits of a proof, as (side, old, new), from its lines starting with #!."""
+    found = []
+    for config in configs(mutant):
+        for line in config.read_text().splitlines():
+            match = EDIT.match(line)
+            if match and match.groups() not in found:
+                found.append(match.groups())
+    return found
+
+
+def edit(text, old, new, where):
+    if text.count(old) != 1:
+        sys.exit(f"{where}: the copy edit '{old}' matches {text.count(old)} times, not once")
+    return text.replace(old, new)
+
+
 def mutate(row, work):
-    # The gate side reads the mutated copy written here.
+    """Writes the mutated copy for the gate side and, where the proof edits it, a gold copy.
+
+    A proof may declare an array one element larger on both sides, or on the gate side
+    alone, so that a write past its end lands in an element that no logic reads.
+    """
     if relocate([row]):
         sys.exit(f"{row['id']}: the line of {row['file']} is gone or not unique")
-    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+    original = (ROOT / row["file"]).read_text()
+    lines = original.splitlines(keepends=True)
     index = int(row["line"]) - 1
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
+    gate, gold = "".join(lines), original
+    for side, old, new in edits(row["id"]):
+        if side in ("gate", "both"):
+            gate = edit(gate, old, new, f"{row['id']} gate")
+        if side in ("gold", "both"):
+            gold = edit(gold, old, new, f"{row['id']} gold")
     work.mkdir(parents=True, exist_ok=True)
-    (work / Path(row["file"]).name).write_text("".join(lines))
+    (work / Path(row["file"]).name).write_text(gate)
+    (work / "gold").mkdir(exist_ok=True)
+    (work / "gold" / Path(row["file"]).name).write_text(gold)
 
 
 def prove(mutant, config):

@@ -1,0 +1,32 @@
+# M34 runs the quad loop of the masked count once more, for q = MAX_GROUPS / 4. That pass
+# reads group_count_q[16] to [19] and writes quad_count[4], all past the array ends. A
+# write past the end of an array is ignored in SystemVerilog, and the reads feed only that
+# write, so the mutant is equivalent by the language rules. Yosys maps such a write onto
+# another element, so the gate copy declares quad_count one element larger and
+# group_count_q four larger. No other line reads the extra elements (every other read takes
+# a loop index below the original bound), so they stand for the ignored write.
+#
+# The proof reads the unit at 8 channels, the smallest legal size. The quad loop and its
+# bounds come from MAX_CHANNELS alone, so the size does not change the mutated logic.
+#! gate logic [SAMPLE_COUNT_W-1:0] quad_count[MAX_GROUPS/4]; => logic [SAMPLE_COUNT_W-1:0] quad_count[MAX_GROUPS/4+1];
+#! gate logic [GROUP_COUNT_W-1:0] group_count_q[MAX_GROUPS]; => logic [GROUP_COUNT_W-1:0] group_count_q[MAX_GROUPS+4];
+
+[gold]
+read_slang -D SYNTHESIS -I rtl -G NUM_CHANNELS=8 rtl/lbf_pkg.sv rtl/lbf_interp_coef_pkg.sv rtl/lbf_bfsum_lane.sv rtl/lbf_bfsum_tree.sv rtl/lbf_bfsum.sv --top lbf_bfsum
+prep -top lbf_bfsum
+memory_map
+flatten
+
+[gate]
+read_slang -D SYNTHESIS -I rtl -G NUM_CHANNELS=8 rtl/lbf_pkg.sv rtl/lbf_interp_coef_pkg.sv rtl/lbf_bfsum_lane.sv rtl/lbf_bfsum_tree.sv build/mutants/eqy/M34/lbf_bfsum.sv --top lbf_bfsum
+prep -top lbf_bfsum
+memory_map
+flatten
+
+[match *]
+gold-nomatch *leaf*
+gate-nomatch *leaf*
+
+[strategy sat]
+use sat
+depth 1
