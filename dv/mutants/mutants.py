@@ -666,12 +666,15 @@ class Bench:
         self.base_seconds = {}
         self.broken = {}
         self.rows = []
+        lines = set()
         for row in rows:
             text = (SOURCE / row["file"]).read_text().splitlines()[int(row["line"]) - 1]
-            if schema and schema_line(row, text) is None:
+            # A second fault on a line already in the copy runs on a plain copy of its own.
+            if schema and (schema_line(row, text) is None or (row["file"], row["line"]) in lines):
                 self.failed[row["id"]] = "no schema form"
             else:
                 self.rows.append(row)
+                lines.add((row["file"], row["line"]))
 
     def make(self):
         self.target.parent.mkdir(parents=True, exist_ok=True)

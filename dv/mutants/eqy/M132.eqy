@@ -12,9 +12,7 @@
 # boxes on both sides, so their addresses are compared as outputs.
 
 [gold]
-read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_sram_2p.sv rtl/lbf_ols_output.sv --top lbf_ols_output
-blackbox lbf_sram_2p*
-hierarchy -top lbf_ols_output
+read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_sram_2p.sv rtl/lbf_ols_output.sv --blackboxed-module lbf_sram_2p --top lbf_ols_output
 prep -top lbf_ols_output
 memory
 flatten
@@ -22,9 +20,7 @@ async2sync
 sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -w
 
 [gate]
-read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_sram_2p.sv build/mutants/eqy/M132/lbf_ols_output.sv --top lbf_ols_output
-blackbox lbf_sram_2p*
-hierarchy -top lbf_ols_output
+read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_sram_2p.sv build/mutants/eqy/M132/lbf_ols_output.sv --blackboxed-module lbf_sram_2p --top lbf_ols_output
 prep -top lbf_ols_output
 memory
 flatten

@@ -12,17 +12,13 @@
 #! gate .x_i   (s3_x_q[lane]), => .x_i   (s3_x_q[lane][MAX_PARTITIONS-1:0]),
 
 [gold]
-read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_sram_1p.sv rtl/lbf_specfilt_fir.sv rtl/lbf_specfilt.sv --top lbf_specfilt
-blackbox lbf_sram_1p*
-hierarchy -top lbf_specfilt
+read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_sram_1p.sv rtl/lbf_specfilt_fir.sv rtl/lbf_specfilt.sv --blackboxed-module lbf_sram_1p --top lbf_specfilt
 prep -top lbf_specfilt
 memory_map
 flatten
 
 [gate]
-read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_sram_1p.sv rtl/lbf_specfilt_fir.sv build/mutants/eqy/M158/lbf_specfilt.sv --top lbf_specfilt
-blackbox lbf_sram_1p*
-hierarchy -top lbf_specfilt
+read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_sram_1p.sv rtl/lbf_specfilt_fir.sv build/mutants/eqy/M158/lbf_specfilt.sv --blackboxed-module lbf_sram_1p --top lbf_specfilt
 prep -top lbf_specfilt
 memory_map
 flatten

@@ -7,25 +7,23 @@
 # a loop index below the original bound), so they stand for the ignored write.
 #
 # The proof reads the unit at 8 channels, the smallest legal size. The quad loop and its
-# bounds come from MAX_CHANNELS alone, so the size does not change the mutated logic.
+# bounds come from MAX_CHANNELS alone, so the size does not change the mutated logic. The
+# lanes and the adder trees are black boxes on both sides, so their inputs are compared as
+# outputs and their outputs are free.
 #! gate logic [SAMPLE_COUNT_W-1:0] quad_count[MAX_GROUPS/4]; => logic [SAMPLE_COUNT_W-1:0] quad_count[MAX_GROUPS/4+1];
 #! gate logic [GROUP_COUNT_W-1:0] group_count_q[MAX_GROUPS]; => logic [GROUP_COUNT_W-1:0] group_count_q[MAX_GROUPS+4];
 
 [gold]
-read_slang -D SYNTHESIS -I rtl -G NUM_CHANNELS=8 rtl/lbf_pkg.sv rtl/lbf_interp_coef_pkg.sv rtl/lbf_bfsum_lane.sv rtl/lbf_bfsum_tree.sv rtl/lbf_bfsum.sv --top lbf_bfsum
+read_slang -D SYNTHESIS -I rtl -G NUM_CHANNELS=8 rtl/lbf_pkg.sv rtl/lbf_interp_coef_pkg.sv rtl/lbf_bfsum_lane.sv rtl/lbf_bfsum_tree.sv rtl/lbf_bfsum.sv --blackboxed-module lbf_bfsum_lane --blackboxed-module lbf_bfsum_tree --top lbf_bfsum
 prep -top lbf_bfsum
 memory_map
 flatten
 
 [gate]
-read_slang -D SYNTHESIS -I rtl -G NUM_CHANNELS=8 rtl/lbf_pkg.sv rtl/lbf_interp_coef_pkg.sv rtl/lbf_bfsum_lane.sv rtl/lbf_bfsum_tree.sv build/mutants/eqy/M34/lbf_bfsum.sv --top lbf_bfsum
+read_slang -D SYNTHESIS -I rtl -G NUM_CHANNELS=8 rtl/lbf_pkg.sv rtl/lbf_interp_coef_pkg.sv rtl/lbf_bfsum_lane.sv rtl/lbf_bfsum_tree.sv build/mutants/eqy/M34/lbf_bfsum.sv --blackboxed-module lbf_bfsum_lane --blackboxed-module lbf_bfsum_tree --top lbf_bfsum
 prep -top lbf_bfsum
 memory_map
 flatten
-
-[match *]
-gold-nomatch *leaf*
-gate-nomatch *leaf*
 
 [strategy sat]
 use sat

@@ -12,17 +12,13 @@
 #! gate logic [ROW_W-1:0] table_row; => logic [ROW_W+31:0] table_row;
 
 [gold]
-read_slang -D SYNTHESIS -I rtl -G NUM_CHANNELS=8 rtl/lbf_pkg.sv rtl/lbf_control_pkg.sv rtl/lbf_sram_1p.sv rtl/lbf_sram_2p.sv rtl/lbf_crc32.sv rtl/lbf_control_crc.sv rtl/lbf_cfgbank.sv --top lbf_cfgbank
-blackbox lbf_sram_1p* lbf_sram_2p*
-hierarchy -top lbf_cfgbank
+read_slang -D SYNTHESIS -I rtl -G NUM_CHANNELS=8 rtl/lbf_pkg.sv rtl/lbf_control_pkg.sv rtl/lbf_sram_1p.sv rtl/lbf_sram_2p.sv rtl/lbf_crc32.sv rtl/lbf_control_crc.sv rtl/lbf_cfgbank.sv --blackboxed-module lbf_sram_1p --blackboxed-module lbf_sram_2p --top lbf_cfgbank
 prep -top lbf_cfgbank
 memory_map
 flatten
 
 [gate]
-read_slang -D SYNTHESIS -I rtl -G NUM_CHANNELS=8 rtl/lbf_pkg.sv rtl/lbf_control_pkg.sv rtl/lbf_sram_1p.sv rtl/lbf_sram_2p.sv rtl/lbf_crc32.sv rtl/lbf_control_crc.sv build/mutants/eqy/M49/lbf_cfgbank.sv --top lbf_cfgbank
-blackbox lbf_sram_1p* lbf_sram_2p*
-hierarchy -top lbf_cfgbank
+read_slang -D SYNTHESIS -I rtl -G NUM_CHANNELS=8 rtl/lbf_pkg.sv rtl/lbf_control_pkg.sv rtl/lbf_sram_1p.sv rtl/lbf_sram_2p.sv rtl/lbf_crc32.sv rtl/lbf_control_crc.sv build/mutants/eqy/M49/lbf_cfgbank.sv --blackboxed-module lbf_sram_1p --blackboxed-module lbf_sram_2p --top lbf_cfgbank
 prep -top lbf_cfgbank
 memory_map
 flatten
