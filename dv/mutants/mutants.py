@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""One-line RTL mutants: draw rows into table.tsv, or run them against their unit's tests."""
+"""One-line RTL mutants: draw and refresh the rows of table.tsv, or run them against their unit's tests."""
 
 import argparse
 import csv

@@ -10,6 +10,9 @@
 # The proof reads the ingest at 16 channels, the size of its unit test.
 #! gate logic signed [SAMPLE_W-1:0] sample_d[NUM_CHANNELS]; => logic signed [SAMPLE_W-1:0] sample_d[NUM_CHANNELS+1];
 #! gate sample_q <= sample_d; => sample_q <= sample_d[0:NUM_CHANNELS-1];
+#
+# sample_d is left unmatched, because the larger array places its elements at other bits
+# of the flattened net, and its logic falls into the partitions of the registers it feeds.
 
 [gold]
 read_slang -D SYNTHESIS -I rtl -G NUM_CHANNELS=16 rtl/lbf_pkg.sv rtl/lbf_ingest.sv --top lbf_ingest
@@ -22,6 +25,10 @@ read_slang -D SYNTHESIS -I rtl -G NUM_CHANNELS=16 rtl/lbf_pkg.sv build/mutants/e
 prep -top lbf_ingest
 memory_map
 flatten
+
+[match *]
+gold-nomatch sample_d*
+gate-nomatch sample_d*
 
 [strategy sat]
 use sat

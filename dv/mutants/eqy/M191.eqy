@@ -12,6 +12,9 @@
 #! gate logic [AP_RES_W-1:0] distance[2]; => logic [AP_RES_W-1:0] distance[3];
 #! gate assign div_rem_q[0] = s3_rem_q; => assign div_rem_q[0] = s3_rem_q[0:1];
 #! gate assign div_outside_q[0] = s3_outside_q; => assign div_outside_q[0] = s3_outside_q[1:0];
+#
+# distance is left unmatched, because the larger array places its elements at other bits
+# of the flattened net, and its logic falls into the partitions of the registers it feeds.
 
 [gold]
 read_slang -D SYNTHESIS -I rtl -G NUM_CHANNELS=8 rtl/lbf_pkg.sv rtl/lbf_apod_pkg.sv rtl/lbf_apod_init.sv --top lbf_apod_init
@@ -24,6 +27,10 @@ read_slang -D SYNTHESIS -I rtl -G NUM_CHANNELS=8 rtl/lbf_pkg.sv rtl/lbf_apod_pkg
 prep -top lbf_apod_init
 memory_map
 flatten
+
+[match *]
+gold-nomatch distance*
+gate-nomatch distance*
 
 [strategy sat]
 use sat
