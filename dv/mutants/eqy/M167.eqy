@@ -4,11 +4,11 @@
 # feed only those writes, so the mutant is equivalent by the language rules. The
 # variables hr and hi keep the extra pass's value, but they are declared in the loop body
 # and read nowhere else. Yosys maps such a write onto another element, so the gate copy
-# declares the six registers one element larger. No other line reads element 4.
-#! gate logic signed [BOTH_W-1:0] both_q[MAX_PARTITIONS]; => logic signed [BOTH_W-1:0] both_q[MAX_PARTITIONS+1];
-#! gate logic signed [CPLX_W-1:0] re_q[MAX_PARTITIONS], im_q[MAX_PARTITIONS]; => logic signed [CPLX_W-1:0] re_q[MAX_PARTITIONS+1], im_q[MAX_PARTITIONS+1];
-#! gate logic signed [COEF_W-1:0] hr_q[MAX_PARTITIONS]; => logic signed [COEF_W-1:0] hr_q[MAX_PARTITIONS+1];
-#! gate logic signed [HBOTH_W-1:0] hsum_q[MAX_PARTITIONS], hdiff_q[MAX_PARTITIONS]; => logic signed [HBOTH_W-1:0] hsum_q[MAX_PARTITIONS+1], hdiff_q[MAX_PARTITIONS+1];
+# guards the loop body with the array bound, which is what the language rule says. The
+# registers are left at their size, because a larger array places its elements at other
+# bits of the flattened registers, which EQY then cannot match.
+#! gate hr = unit_i ? ((p == 0) ? UNIT : '0) : coef_i[p].re; => if (p < MAX_PARTITIONS) begin hr = unit_i ? ((p == 0) ? UNIT : '0) : coef_i[p].re;
+#! gate hdiff_q[p] <= HBOTH_W'(hi) - HBOTH_W'(hr); => hdiff_q[p] <= HBOTH_W'(hi) - HBOTH_W'(hr); end
 
 [gold]
 read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_specfilt_fir.sv --top lbf_specfilt_fir
