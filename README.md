@@ -148,44 +148,49 @@ Other results:
 - The aperture lookup costs 79,888 generic cells at 128 channels (Yosys `synth -noabc`,
   `syn/apod_cells.ys`).
 - `make mutants` draws at least six one-line faults per module file with a recorded seed
-  (245 rows in `dv/mutants/table.tsv`) and runs them on schema copies of the RTL
-  (`dv/mutants/README.rst`). The latest result of every row, joined from one schema run of
-  all rows, the plain reruns of its survivors, the proofs, a run of the SRAM wrapper
-  rows against the macro-model tests and a run of the rows drawn last (decimation, cascade,
-  self-test) (`python3 dv/mutants/mutants.py report`), is:
+  (258 rows in `dv/mutants/table.tsv`) and runs them on schema copies of the RTL
+  (`dv/mutants/README.rst`). The table below is `python3 dv/mutants/mutants.py report`,
+  the latest result of every row. The rows drawn with seed 1223 or later, the new
+  proofs, the rows of the ingest and of `lbf_top`, whose lines moved, and M222, with its
+  new test, were run on this revision. The other rows keep the result recorded for them before (one
+  schema run of all rows joined with later runs of parts of it), which was not repeated.
+  Not built counts the retired rows that do not build. `top_cascade_two_chip` now follows
+  the other top-level tests of `lbf_top` and the reset synchronizer, so `make mutants`
+  builds one more top-level model, and its CI time has not been measured again.
 
 | Unit | Killed | Proved equivalent | Waived | Survived | Not built | Not run |
 |---|---|---|---|---|---|---|
 | `lbf_apod` | 5 | 0 | 0 | 1 | 0 | 0 |
-| `lbf_apod_init` | 5 | 0 | 0 | 1 | 0 | 0 |
-| `lbf_apod_lookup` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_apod_init` | 5 | 1 | 0 | 0 | 0 | 0 |
+| `lbf_apod_lookup` | 6 | 0 | 0 | 0 | 1 | 0 |
 | `lbf_apod_pair` | 5 | 0 | 0 | 1 | 0 | 0 |
-| `lbf_bfsum` | 5 | 0 | 0 | 1 | 0 | 0 |
-| `lbf_bfsum_lane` | 5 | 0 | 0 | 0 | 0 | 0 |
-| `lbf_bfsum_tree` | 0 | 3 | 0 | 3 | 0 | 0 |
+| `lbf_bfsum` | 5 | 1 | 0 | 0 | 0 | 0 |
+| `lbf_bfsum_lane` | 6 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_bfsum_tree` | 2 | 4 | 0 | 0 | 3 | 0 |
 | `lbf_cascade` | 6 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_cascade_fifo` | 6 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_cfgbank` | 5 | 0 | 0 | 1 | 0 | 0 |
-| `lbf_chbuf` | 4 | 0 | 0 | 2 | 0 | 0 |
-| `lbf_chbuf_group` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_chbuf` | 4 | 0 | 0 | 2 | 1 | 0 |
+| `lbf_chbuf_group` | 6 | 0 | 0 | 0 | 2 | 0 |
 | `lbf_chbuf_window` | 3 | 3 | 0 | 0 | 0 | 0 |
-| `lbf_control` | 2 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_control` | 4 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_control_crc` | 5 | 0 | 0 | 1 | 0 | 0 |
-| `lbf_crc32` | 2 | 0 | 0 | 0 | 0 | 0 |
-| `lbf_ddc` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_crc32` | 6 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_ddc` | 5 | 1 | 0 | 0 | 0 | 0 |
 | `lbf_ddc_halfband` | 5 | 0 | 0 | 1 | 0 | 0 |
 | `lbf_ddc_mix` | 5 | 0 | 0 | 1 | 0 | 0 |
 | `lbf_ddc_nco` | 5 | 0 | 0 | 1 | 0 | 0 |
 | `lbf_delaygen` | 6 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_dg_base` | 2 | 3 | 0 | 1 | 0 | 0 |
 | `lbf_dg_init` | 3 | 0 | 1 | 2 | 0 | 0 |
-| `lbf_dg_isqrt` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_dg_isqrt` | 6 | 0 | 0 | 0 | 1 | 0 |
 | `lbf_dg_tracker` | 4 | 1 | 0 | 1 | 0 | 0 |
 | `lbf_fft` | 4 | 2 | 0 | 0 | 1 | 0 |
-| `lbf_fft_delay` | 3 | 0 | 0 | 0 | 0 | 0 |
-| `lbf_fft_rotator` | 4 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_fft_delay` | 4 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_fft_rotator` | 6 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_fft_shuffle` | 2 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_fft_stage` | 6 | 0 | 0 | 0 | 0 | 0 |
-| `lbf_ingest` | 7 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_ingest` | 7 | 1 | 0 | 0 | 0 | 0 |
 | `lbf_lineseq` | 5 | 0 | 0 | 1 | 0 | 0 |
 | `lbf_ols_input` | 5 | 0 | 0 | 1 | 0 | 0 |
 | `lbf_ols_output` | 4 | 0 | 0 | 2 | 0 | 0 |
@@ -193,14 +198,14 @@ Other results:
 | `lbf_packer_fifo` | 6 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_pair_reorder` | 6 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_regs` | 5 | 0 | 0 | 1 | 0 | 0 |
-| `lbf_reset_sync` | 2 | 0 | 0 | 0 | 0 | 0 |
-| `lbf_selftest` | 5 | 0 | 0 | 1 | 0 | 0 |
-| `lbf_specfilt` | 5 | 0 | 0 | 1 | 0 | 0 |
-| `lbf_specfilt_fir` | 3 | 0 | 0 | 3 | 0 | 0 |
-| `lbf_sram_1p` | 3 | 0 | 0 | 3 | 1 | 0 |
-| `lbf_sram_2p` | 1 | 0 | 0 | 4 | 1 | 0 |
-| `lbf_top` | 2 | 0 | 0 | 2 | 0 | 0 |
-| all | 188 | 12 | 2 | 43 | 3 | 0 |
+| `lbf_reset_sync` | 3 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_selftest` | 6 | 0 | 0 | 0 | 1 | 0 |
+| `lbf_specfilt` | 5 | 1 | 0 | 0 | 1 | 0 |
+| `lbf_specfilt_fir` | 3 | 3 | 0 | 0 | 0 | 0 |
+| `lbf_sram_1p` | 4 | 0 | 0 | 2 | 2 | 0 |
+| `lbf_sram_2p` | 1 | 0 | 0 | 5 | 2 | 0 |
+| `lbf_top` | 3 | 0 | 0 | 0 | 1 | 0 |
+| all | 209 | 21 | 2 | 26 | 16 | 0 |
 
 - CI time, measured on clean clones on this 8-core machine: `make lint elab` 3.3 minutes,
   `make test` 28 minutes with 108 passed and the one listed known failure (while
@@ -289,15 +294,24 @@ buffers are counted apart.
   top level.
 - A self-test line multiplies bank 0's start depth, which is unwritten after reset, by
   zero, so a gate-level run from X can carry unknown values there.
-- 43 mutants survive without a kill, a proof or a waiver. They are listed in
+- 26 mutants survive without a kill, a proof or a waiver. They are listed in
   `dv/mutants/survivors.txt` with their reasons: reset values that the next cycle
-  overwrites, loop bounds that write past an array end (Verilator drops the write, and the
-  M44 proof shows Yosys mapping it onto another element), generate-time checks that the
-  tests do not reach, SRAM wrapper lines that the macro-model tests do not kill, mutants
-  believed equivalent without a proof, M07 whose proof no longer finishes, and nine not
-  yet analysed. `make mutants` fails only on a survivor not in that list, and in CI a
+  overwrites (M56, M69, M89, M132, M134, M277), SRAM wrapper lines that no RAM of this
+  design reaches or that change only the area (M171, M176, M177, M181, M273, M284), M49,
+  which is equivalent by the language rules but whose proof does not finish, M07, whose
+  proof no longer finishes, M173 and M239, not fully analysed, and mutants believed
+  equivalent on legal input without a proof. An EQY proof of the SRAM wrapper lines at
+  every RAM size of the design was tried and split into some 14,000 partitions, which
+  did not finish. `make mutants` fails only on a survivor not in that list, and in CI a
   listed survivor is not run again on a plain copy.
-- `lbf_bfsum_lane` and `lbf_sram_2p` have five candidate lines, and `lbf_control`, `lbf_crc32`, `lbf_fft_delay`, `lbf_fft_rotator`,
-  `lbf_reset_sync` and `lbf_top` have fewer than six candidate lines (`lbf_fft_shuffle`
-  and `lbf_ols_framer` have none). The three mutants that do not build (M100, M170,
-  M178) have not been replaced by new draws yet.
+- Mutants that slang cannot elaborate count as not built: generate loops and conditions
+  made to index past an array end with a constant, and parameter checks made to fire at
+  a legal size (M43, M47, M57, M59, M61, M90, M161, M175, M180, M183, M195 and M256, and
+  M276 as soon as it was drawn). M61 and M161 had been counted as killed, because the
+  Verilator build of the mutant runs lets such an index through with a warning. Loop
+  bounds of procedural loops whose extra pass only writes past an array end are proved on
+  a copy that declares the array one element larger or guards the extra pass.
+- `lbf_control` (4 rows), `lbf_fft_delay` (4), `lbf_fft_shuffle` (2), `lbf_reset_sync`
+  (3) and `lbf_top` (3) keep fewer than six mutants, because the operator list, with
+  second faults on lines already drawn, applies to no more of their lines.
+  `lbf_ols_framer` holds only instances and has none.
