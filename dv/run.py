@@ -6,8 +6,10 @@ import fnmatch
 import hashlib
 import os
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -41,12 +43,40 @@ def known_failures():
     return names
 
 
-def run(cmd, cwd, log, timeout):
+TIMES = []  # (kind, name, phase, wall seconds, CPU seconds), one row per command
+TIMES_LOCK = threading.Lock()
+
+
+def run(cmd, cwd, log, timeout, record=None):
+    """Runs cmd in its own process group and returns its exit code.
+
+    The CPU time is taken from wait4, which counts every process of the command that its
+    shell waited for (the compiler jobs of a build, the simulator, the check script).
+    """
     with open(log, "a") as out:
         out.write(f"$ {cmd}\n")
         out.flush()
-        proc = subprocess.run(cmd, shell=True, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                              timeout=timeout, env=dict(os.environ, LBF_ROOT=str(ROOT)))
+        start = time.time()
+        proc = subprocess.Popen(cmd, shell=True, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                env=dict(os.environ, LBF_ROOT=str(ROOT)), start_new_session=True)
+        expired = threading.Event()
+
+        def kill():
+            expired.set()
+            os.killpg(proc.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, kill)
+        timer.start()
+        try:
+            _, status, usage = os.wait4(proc.pid, 0)
+        finally:
+            timer.cancel()
+        proc.returncode = os.waitstatus_to_exitcode(status)
+    if record:
+        with TIMES_LOCK:
+            TIMES.append((*record, time.time() - start, usage.ru_utime + usage.ru_stime))
+    if expired.is_set():
+        raise subprocess.TimeoutExpired(cmd, timeout)
     return proc.returncode
 
 
@@ -79,7 +109,7 @@ def build(test, log):
                f"--x-assign unique --x-initial unique -O2 -j 4 "
                f"-f {test['filelist']} {ROOT}/rtl/lint/verilator.vlt --top-module {test['top']} "
                f"{test['options']} -Mdir {obj} -o sim")
-        if run(cmd, ROOT, log, 1800) != 0:
+        if run(cmd, ROOT, log, 1800, ("model", f"{test['top']}_{key}", "build")) != 0:
             return None
     finally:
         lock.unlink()
@@ -110,24 +140,37 @@ def run_test(test, seed):
     log.write_text("")
     start = time.time()
     try:
-        if test["prep"] and run(test["prep"], ROOT, log, 1800) != 0:
+        if test["prep"] and run(test["prep"], ROOT, log, 1800, ("test", test["name"], "prep")) != 0:
             return test["name"], "prep failed", time.time() - start
         sim = build(test, log)
         if sim is None:
             return test["name"], "build failed", time.time() - start
         plus = test["plusargs"].replace("{work}", str(work))
         cmd = f"{sim} +verilator+rand+reset+2 +verilator+seed+{seed} {plus}"
-        if run(cmd, work, log, 3600) != 0:
+        if run(cmd, work, log, 3600, ("test", test["name"], "simulation")) != 0:
             return test["name"], "simulation failed", time.time() - start
         if PASS_MARK not in log.read_text():
             return test["name"], f"no '{PASS_MARK}' line", time.time() - start
         if test["check"]:
             check = test["check"].replace("{work}", str(work))
-            if run(check, ROOT, log, 1800) != 0:
+            if run(check, ROOT, log, 1800, ("test", test["name"], "check")) != 0:
                 return test["name"], "check failed", time.time() - start
     except subprocess.TimeoutExpired:
         return test["name"], "time-out", time.time() - start
     return test["name"], "ok", time.time() - start
+
+
+def write_times(wall, jobs):
+    """Writes the wall and CPU time of every build and test phase to build/tests/times.tsv."""
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / "times.tsv", "w") as out:
+        out.write("kind\tname\tphase\twall_s\tcpu_s\n")
+        for kind, name, phase, seconds, cpu in sorted(TIMES):
+            out.write(f"{kind}\t{name}\t{phase}\t{seconds:.1f}\t{cpu:.1f}\n")
+    builds = sum(row[4] for row in TIMES if row[0] == "model")
+    tests = sum(row[4] for row in TIMES if row[0] == "test")
+    print(f"wall {wall / 60:.1f} min at {jobs} jobs, CPU {(builds + tests) / 60:.1f} min "
+          f"(model builds {builds / 60:.1f}, tests {tests / 60:.1f}), build/tests/times.tsv")
 
 
 def main():
@@ -145,6 +188,7 @@ def main():
     if not tests:
         sys.exit("no test matches")
     known = known_failures()
+    started = time.time()
     # The models build in the background while the small tests run, and the 128-channel
     # tests come last, so that no runner waits for their long build. A failed build is not
     # recorded, so its tests build again and fail with its log.
@@ -171,6 +215,7 @@ def main():
     if expected:
         print(f"{expected} listed known failures (dv/known_failures.txt)")
     print(f"{passed} passed, {failed} failed")
+    write_times(time.time() - started, args.jobs)
     return 1 if failed else 0
 
 
