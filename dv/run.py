@@ -73,8 +73,11 @@ def run(cmd, cwd, log, timeout, record=None):
             timer.cancel()
         proc.returncode = os.waitstatus_to_exitcode(status)
     if record:
+        row = (*record, time.time() - start, usage.ru_utime + usage.ru_stime)
         with TIMES_LOCK:
-            TIMES.append((*record, time.time() - start, usage.ru_utime + usage.ru_stime))
+            TIMES.append(row)
+            with open(BUILD / "times.tsv", "a") as out:
+                out.write("\t".join(row[:3]) + f"\t{row[3]:.1f}\t{row[4]:.1f}\n")
     if expired.is_set():
         raise subprocess.TimeoutExpired(cmd, timeout)
     return proc.returncode
@@ -161,12 +164,7 @@ def run_test(test, seed):
 
 
 def write_times(wall, jobs):
-    """Writes the wall and CPU time of every build and test phase to build/tests/times.tsv."""
-    BUILD.mkdir(parents=True, exist_ok=True)
-    with open(BUILD / "times.tsv", "w") as out:
-        out.write("kind\tname\tphase\twall_s\tcpu_s\n")
-        for kind, name, phase, seconds, cpu in sorted(TIMES):
-            out.write(f"{kind}\t{name}\t{phase}\t{seconds:.1f}\t{cpu:.1f}\n")
+    """Prints the total of build/tests/times.tsv, which holds a row for every command as it ends."""
     builds = sum(row[4] for row in TIMES if row[0] == "model")
     tests = sum(row[4] for row in TIMES if row[0] == "test")
     print(f"wall {wall / 60:.1f} min at {jobs} jobs, CPU {(builds + tests) / 60:.1f} min "
@@ -189,6 +187,8 @@ def main():
         sys.exit("no test matches")
     known = known_failures()
     started = time.time()
+    BUILD.mkdir(parents=True, exist_ok=True)
+    (BUILD / "times.tsv").write_text("kind\tname\tphase\twall_s\tcpu_s\n")
     # The models build in the background while the small tests run, and the 128-channel
     # tests come last, so that no runner waits for their long build. A failed build is not
     # recorded, so its tests build again and fail with its log.
