@@ -5,6 +5,7 @@ import argparse
 import csv
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -477,7 +478,7 @@ class Bench:
         return max(1200.0, 20 * self.base_seconds.get(name, 900))
 
 
-def run(ids, jobs, threads, plain_only=False):
+def run(ids, jobs, threads, plain_only=False, run_proofs=False):
     units = read_units()
     tests = {t["name"]: t for path in ("tests.txt", "regress.txt") for t in parse_list(ROOT / "dv" / path)}
     rows = [r for r in read_tsv(TABLE) if not ids or r["id"] in ids]
@@ -500,16 +501,21 @@ def run(ids, jobs, threads, plain_only=False):
     live = [r for r in live if r["id"] in plan]
 
     started = time.time()
-    # The proofs do not depend on the simulations, so they run alongside them on one job.
+    cpu = [cpu_seconds()]
+    # By default the verdicts of the proofs come from their record in eqy/proofs.tsv, which
+    # holds a hash of the files each proof reads, and a missing or stale record fails the
+    # run. With --proofs run they are proved again, alongside the simulations on one job.
     provable = [r["id"] for r in live if (EQY / f"{r['id']}.eqy").exists() or any(EQY.glob(f"{r['id']}_*.eqy"))]
     prover = ThreadPoolExecutor(1)
     side = "1" if jobs <= 3 else "2"
-    proofs = prover.submit(subprocess.run, [sys.executable, str(EQY / "prove.py"), "--jobs", side, *provable],
+    mode = ["--jobs", side] if run_proofs else ["--check"]
+    proofs = prover.submit(subprocess.run, [sys.executable, str(EQY / "prove.py"), *mode, *provable],
                            cwd=ROOT, capture_output=True, text=True) if provable else None
     benches = {}
     if plain_only:
         outcome = [(row, "fallback", None) for row in live]
         built = schema_done = time.time()
+        cpu += [cpu[0], cpu[0]]
     else:
         # Schema copies, one per test, each holding every mutant that runs the test.
         order = []
@@ -530,6 +536,8 @@ def run(ids, jobs, threads, plain_only=False):
         with ThreadPoolExecutor(jobs) as pool:
             list(pool.map(lambda b: b.make(), set(benches.values())))
         built = time.time()
+        cpu.append(cpu_seconds())
+        print(f"schema builds done: {built - started:.0f} s wall, {(cpu[1] - cpu[0]) / 60:.1f} min CPU", flush=True)
 
         def mutant_job(row):
             state = "survived"
@@ -555,6 +563,8 @@ def run(ids, jobs, threads, plain_only=False):
         with ThreadPoolExecutor(jobs) as pool:
             outcome = list(pool.map(logged, live))
         schema_done = time.time()
+        cpu.append(cpu_seconds())
+        print(f"schema runs done: {schema_done - built:.0f} s wall, {(cpu[2] - cpu[1]) / 60:.1f} min CPU", flush=True)
 
     # Survivors and lines without a schema form run on a plain one-line copy.
     def plain_job(row):
@@ -604,10 +614,15 @@ def run(ids, jobs, threads, plain_only=False):
             killer[row["id"]] = name
             print(f"{row['id']}  plain: {verdicts[row['id']]} {name or ''}", flush=True)
     plain_done = time.time()
+    cpu.append(cpu_seconds())
 
     # A survivor with an equivalence proof in eqy/ counts only if the proof passes.
-    report = proofs.result().stdout if proofs else ""
+    checked = proofs.result() if proofs else None
+    report = checked.stdout + checked.stderr if checked else ""
     print(report, end="")
+    # A proof script that stops early, or a record that is missing or stale, fails the run.
+    proof_error = bool(checked) and (checked.returncode not in (0, 1)
+                                     or not re.search(r"^\d+ passed, \d+ failed$", report, re.M))
     proved = {line.split()[0] for line in report.splitlines() if " PROVED " in f"{line} "}
     for mutant, verdict in verdicts.items():
         if verdict == "survived" and mutant in proved:
@@ -620,6 +635,7 @@ def run(ids, jobs, threads, plain_only=False):
             verdicts[mutant] = "waived"
             killer[mutant] = "waived"
     finished = time.time()
+    cpu.append(cpu_seconds())
 
     # REPORT
     lines = []
@@ -634,15 +650,26 @@ def run(ids, jobs, threads, plain_only=False):
     write_tsv(WORK / "results.tsv", list(kept.values()), ["id", "verdict", "test"])
 
     totals = summary(rows, verdicts, ids)
-    print(f"schema builds {built - started:.0f} s, schema runs {schema_done - built:.0f} s, "
-          f"plain reruns {plain_done - schema_done:.0f} s, then proofs {finished - plain_done:.0f} s, "
-          f"{jobs} jobs")
+    phases = [f"{name} {end - begin:.0f} s wall, {(cpu_end - cpu_begin) / 60:.1f} min CPU"
+              for name, begin, end, cpu_begin, cpu_end in zip(
+                  ("schema builds", "schema runs", "plain reruns", "then proofs"),
+                  (started, built, schema_done, plain_done), (built, schema_done, plain_done, finished),
+                  cpu, cpu[1:])]
+    print(", ".join(phases) + f", {jobs} jobs, proofs {'run' if run_proofs else 'from their record'}")
     open_survivors = [m for m, v in verdicts.items() if v == "survived" and m not in listed]
     known = sum(v == "survived" and m in listed for m, v in verdicts.items())
     print(f"{known} survivors listed as known issues in {SURVIVORS.name}, {len(open_survivors)} not listed"
           + (f": {' '.join(open_survivors)}" if open_survivors else ""))
     bad = len(open_survivors) + totals["not run"] + sum(v == "not built" for v in verdicts.values())
-    return 1 if bad else 0
+    if proof_error:
+        print("the proof verdicts could not be taken, see above")
+    return 1 if bad or proof_error else 0
+
+
+def cpu_seconds():
+    """CPU time of every finished child process so far, builds, simulations and proofs."""
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
 
 
 def summary(rows, verdicts, ids=None):
@@ -702,6 +729,8 @@ def main():
     run_cmd.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
     run_cmd.add_argument("--threads", type=int, default=2, help="Verilator build threads per copy")
     run_cmd.add_argument("--plain", action="store_true", help="plain copies only, no schema phase")
+    run_cmd.add_argument("--proofs", choices=("record", "run"), default="record",
+                         help="take the proof verdicts from eqy/proofs.tsv (default) or prove again")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.seed, args.skip)
@@ -712,7 +741,7 @@ def main():
     if args.command == "report":
         report()
         return 0
-    return run(args.ids, args.jobs, args.threads, args.plain)
+    return run(args.ids, args.jobs, args.threads, args.plain, args.proofs == "run")
 
 
 if __name__ == "__main__":
