@@ -6,7 +6,7 @@ FILELIST := rtl/lbf.f
 VLT      := rtl/lint/verilator.vlt
 SIZES    := 128 16
 
-.PHONY: all lint elab test regress synth formal mutants clean
+.PHONY: all lint elab test regress synth formal mutants mutants-proofs clean
 
 all: lint elab test
 
@@ -25,11 +25,15 @@ elab:
 	  yosys -q -l build/elab/yosys_$$n.log -p "read_slang -f $(FILELIST) --top lbf_top -G NUM_CHANNELS=$$n; tcl syn/elab_checks.tcl"; \
 	done
 
+# Job counts for a shared budget (.ci/run), empty for the scripts' defaults.
+TEST_JOBS   ?=
+MUTANT_JOBS ?=
+
 test:
-	python3 dv/run.py
+	python3 dv/run.py $(if $(TEST_JOBS),--jobs $(TEST_JOBS))
 
 regress:
-	python3 dv/run.py --list dv/tests.txt --list dv/regress.txt
+	python3 dv/run.py --list dv/tests.txt --list dv/regress.txt $(if $(TEST_JOBS),--jobs $(TEST_JOBS))
 # One run at a time: the 128-channel runs need several GB each.
 SYNTH_RUNS := chbuf128:lbf_chbuf:128 delaygen128:lbf_delaygen:128 apod128:lbf_apod:128 \
               bfsum128:lbf_bfsum:128 top16:lbf_top:16
@@ -46,7 +50,12 @@ formal:
 	cd dv/unit/control/formal && sby -f -d $(CURDIR)/build/formal/control control.sby
 
 mutants:
-	python3 dv/mutants/mutants.py run
+	python3 dv/mutants/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS) --threads $(if $(filter 1 2,$(MUTANT_JOBS)),1,2))
+
+# Proves every mutant of dv/mutants/eqy/ again and records the verdicts with the hashes of
+# their input files in dv/mutants/eqy/proofs.tsv, which make mutants checks.
+mutants-proofs:
+	python3 dv/mutants/eqy/prove.py --record
 
 clean:
 	rm -rf build

@@ -90,6 +90,9 @@ def build_key(test):
     return hashlib.sha1(f"{test['filelist']}|{test['top']}|{test['options']}".encode()).hexdigest()[:10]
 
 
+BUILD_THREADS = 4  # Verilator and C++ compile jobs per model, set from --jobs
+
+
 def build(test, log):
     key = build_key(test)
     if key in BUILT:
@@ -109,7 +112,7 @@ def build(test, log):
         return BUILT[key]
     try:
         cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
-               f"--x-assign unique --x-initial unique -O2 -j 4 "
+               f"--x-assign unique --x-initial unique -O2 -j {BUILD_THREADS} "
                f"-f {test['filelist']} {ROOT}/rtl/lint/verilator.vlt --top-module {test['top']} "
                f"{test['options']} -Mdir {obj} -o sim")
         if run(cmd, ROOT, log, 1800, ("model", f"{test['top']}_{key}", "build")) != 0:
@@ -179,6 +182,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, 3 * (os.cpu_count() or 2) // 4))
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
+    global BUILD_THREADS
+    BUILD_THREADS = max(1, min(4, args.jobs // 2))
 
     lists = args.list or [str(ROOT / "dv" / "tests.txt")]
     tests = [t for path in lists for t in parse_list(Path(path))
