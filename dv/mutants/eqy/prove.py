@@ -4,6 +4,8 @@
 import argparse
 import csv
 import hashlib
+import os
+import signal
 import subprocess
 from concurrent.futures import ThreadPoolExecutor
 import sys
@@ -32,15 +34,38 @@ def mutate(row, work):
     (work / Path(row["file"]).name).write_text("".join(lines))
 
 
+def kill_tree(pid):
+    """Ends a process and every descendant. EQY starts its make in a session of its own."""
+    children = {}
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        children.setdefault(int(fields[1]), []).append(int(stat.parent.name))
+    tree, index = [pid], 0
+    while index < len(tree):
+        tree += children.get(tree[index], [])
+        index += 1
+    for member in tree:
+        try:
+            os.kill(member, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+
 def prove(mutant, config):
     out = ROOT / "build" / "mutants" / "eqy" / mutant / config.stem
     out.mkdir(parents=True, exist_ok=True)
+    proc = subprocess.Popen(["eqy", "-f", "-j", "1", "-d", str(out / "eqy"), str(config)], cwd=ROOT,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     try:
-        proc = subprocess.run(["eqy", "-f", "-j", "1", "-d", str(out / "eqy"), str(config)],
-                              cwd=ROOT, capture_output=True, text=True, timeout=1800)
+        output, _ = proc.communicate(timeout=1800)
     except subprocess.TimeoutExpired:
+        kill_tree(proc.pid)
+        proc.communicate()
         return "TIMEOUT"
-    (out / "eqy.log").write_text(proc.stdout + proc.stderr)
+    (out / "eqy.log").write_text(output)
     marks = [m for m in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR") if (out / "eqy" / m).exists()]
     if not marks or (marks[0] == "PASS" and proc.returncode != 0):
         return "ERROR"
