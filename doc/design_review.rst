@@ -125,7 +125,7 @@ tests named here pass in ``make test``, and ``make formal`` runs the commit proo
        channel-beam's weight is refreshed once every four samples, staggered across
        channels, from one read port per two channels, with the aperture edge exact in
        every sample.
-     - ``apod_unit``, ``apod_unit_128``, ``apod_reset`` (refresh rule and edge entry),
+     - ``apod_unit``, ``apod_reset`` (refresh rule and edge entry), ``apod_unit_128`` in ``make regress``,
        ``fe_random_1`` (random tables against the model), and 79,888 generic cells for the
        lookup at 128 channels (``syn/apod_cells.ys``)
    * - R14

@@ -342,4 +342,4 @@ refresh sample or no held weight that differs from the exact one.
    * - ``apod_reset``
      - the same with a reset halfway through the sixth line, later lines checked whole
    * - ``apod_unit_128``
-     - ``apod_unit`` at 128 channels
+     - ``apod_unit`` at 128 channels (``make regress``)

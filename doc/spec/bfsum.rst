@@ -258,4 +258,4 @@ section, with its own copy of the coefficient formula, and compares them with th
    * - ``bfsum_reset``
      - the same with a reset in the middle of the seventh line
    * - ``bfsum_unit_128``
-     - ``bfsum_unit`` at 128 channels
+     - ``bfsum_unit`` at 128 channels (``make regress``)
