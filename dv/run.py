@@ -90,7 +90,9 @@ def build_key(test):
     return hashlib.sha1(f"{test['filelist']}|{test['top']}|{test['options']}".encode()).hexdigest()[:10]
 
 
-BUILD_THREADS = 4  # Verilator and C++ compile jobs per model, set from --jobs
+# Compile jobs per model, set from --jobs. The model is always split into four C++ groups,
+# so that its compile time and memory do not depend on the job count.
+BUILD_THREADS = 4
 
 
 def build(test, log):
@@ -112,7 +114,7 @@ def build(test, log):
         return BUILT[key]
     try:
         cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
-               f"--x-assign unique --x-initial unique -O2 -j {BUILD_THREADS} "
+               f"--x-assign unique --x-initial unique -O2 -j {BUILD_THREADS} --output-groups 4 "
                f"-f {test['filelist']} {ROOT}/rtl/lint/verilator.vlt --top-module {test['top']} "
                f"{test['options']} -Mdir {obj} -o sim")
         if run(cmd, ROOT, log, 1800, ("model", f"{test['top']}_{key}", "build")) != 0:
@@ -183,7 +185,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     global BUILD_THREADS
-    BUILD_THREADS = max(1, min(4, args.jobs // 2))
+    BUILD_THREADS = max(1, min(4, args.jobs - 1))
 
     lists = args.list or [str(ROOT / "dv" / "tests.txt")]
     tests = [t for path in lists for t in parse_list(Path(path))
