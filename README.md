@@ -72,7 +72,8 @@ IHP SG13G2 SRAM models from `$PDK_ROOT`.
 | `make test` | every self-checking test of `dv/tests.txt` through `dv/run.py` |
 | `make regress` | `make test` plus the longer runs of `dv/regress.txt` |
 | `make formal` | SymbiYosys proof of the commit logic (`dv/unit/control/formal/`) |
-| `make mutants` | the one-line RTL faults of `dv/mutants/table.tsv`, each applied to a copy and run against its unit's tests |
+| `make mutants` | the one-line RTL faults of `dv/mutants/table.tsv`, each applied to a copy and run against its unit's tests, with the proof verdicts taken from their record |
+| `make mutants-proofs` | every EQY proof of `dv/mutants/eqy/`, recorded with a hash of the files it reads in `dv/mutants/eqy/proofs.tsv` |
 | `make synth` | Yosys mapping to SG13G2 cells and macros and OpenSTA at the slow corner, table in `build/syn/report.md` |
 
 The test command, as CI runs it through `.ci/run`, is
@@ -81,12 +82,37 @@ The test command, as CI runs it through `.ci/run`, is
 make lint elab test formal mutants
 ```
 
-`make regress` adds what CI leaves out to stay within its time: the 128-channel delay
-runs `fe_delay_phased128`, `fe_delay_convex128` and `fe_frame45_128`, the delay-generator
-unit run `dg_unit128`, the 128-channel accuracy run `top_accuracy_128`, and the reseeded
-runs `packer_overrun_reseed`, `ddc_lines_reseed`, `framer_identity_reseed`,
-`cascade_unit_reseed`, `top_random_traffic_2` to `_4`, `top_cascade_random_2` and `_3`,
-and `fe_random_2` and `_3`. `make synth` runs outside CI (about two hours).
+`.ci/run` runs `make test` and `make mutants` side by side on one job budget, five eighths
+of the cores to the tests (`TEST_JOBS`) and the rest to the mutants (`MUTANT_JOBS`), with
+lint, elaboration and the formal proof beside them. Each stream keeps its log in
+`build/ci/` and prints its time. `dv/run.py` builds one model per file list, top and
+options, so tests that differ only in plusargs share it, builds the 128-channel models
+first and runs their tests last. It writes the wall and CPU time of every model build and
+test step to `build/tests/times.tsv`. `make mutants` prints the wall and CPU time of each
+phase.
+
+`make mutants` does not run the EQY proofs again. It takes their verdicts from
+`dv/mutants/eqy/proofs.tsv` and fails if a proof has no record there or if a file that the
+proof reads (its configuration, the mutant's row, the RTL files it names and the include
+files) no longer matches the recorded hash. A change to those files is therefore committed
+with the record that `make mutants-proofs` writes.
+
+CI leaves these runs out to stay within its time, and they run before a landing that
+touches what they cover:
+
+- `make regress`, the 128-channel runs beyond one per target: the delay runs
+  `fe_delay_phased128`, `fe_delay_convex128` and `fe_frame45_128`, the accuracy run
+  `top_accuracy_128`, and the unit runs `dg_unit128`, `chbuf_unit_128`, `bfsum_unit_128`
+  and `apod_unit_128`, which repeat the default-size runs of their testbenches at 128
+  channels.
+- `make regress`, the reseeded runs: `packer_overrun_reseed`, `ddc_lines_reseed`,
+  `framer_identity_reseed`, `cascade_unit_reseed`, `top_random_traffic_2` to `_4`,
+  `top_cascade_random_2` and `_3`, and `fe_random_2` and `_3`.
+- `make mutants-proofs`, the EQY proofs of surviving mutants, whose recorded verdicts CI
+  checks against the hashes of their inputs.
+- `python3 dv/mutants/mutants.py run --plain <ids>`, the rerun on a plain copy of the
+  surviving mutants listed in `dv/mutants/survivors.txt`.
+- `make synth`, about two hours.
 
 The expected self-test signature in `rtl/lbf_selftest_sig_pkg.sv` is generated from the
 reference model by `python3 dv/model/gen_selftest_signature.py` (`--check` compares the
