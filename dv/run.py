@@ -117,7 +117,8 @@ def build(test, log):
                f"--x-assign unique --x-initial unique -O2 -j {BUILD_THREADS} --output-groups 4 "
                f"-f {test['filelist']} {ROOT}/rtl/lint/verilator.vlt --top-module {test['top']} "
                f"{test['options']} -Mdir {obj} -o sim")
-        if run(cmd, ROOT, log, 1800, ("model", f"{test['top']}_{key}", "build")) != 0:
+        # The 128-channel top-level model takes over 30 minutes on a loaded or two-core machine.
+        if run(cmd, ROOT, log, 5400, ("model", f"{test['top']}_{key}", "build")) != 0:
             return None
     finally:
         lock.unlink()
