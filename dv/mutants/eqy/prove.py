@@ -148,6 +148,8 @@ def main():
         with ThreadPoolExecutor(args.jobs) as pool:
             verdicts = dict(zip(runs, pool.map(lambda run: prove(*run), runs)))
     if args.record:
+        # Read again, so that runs of other mutants that ended meanwhile are kept.
+        record = read_record()
         for (mutant, config), verdict in verdicts.items():
             record[config.name] = dict(config=config.name, verdict=verdict, inputs=inputs(rows[mutant], config))
         known = {c.name for c in HERE.glob("*.eqy")}
