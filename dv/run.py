@@ -2,6 +2,7 @@
 """Builds and runs the self-checking tests listed in dv/tests.txt."""
 
 import argparse
+import fcntl
 import fnmatch
 import hashlib
 import os
@@ -102,15 +103,11 @@ def build(test, log):
     obj = BUILD / "obj" / f"{test['top']}_{key}"
     lock = obj.with_suffix(".lock")
     obj.parent.mkdir(parents=True, exist_ok=True)
-    while True:
-        try:
-            fd = os.open(lock, os.O_CREAT | os.O_EXCL)
-            os.close(fd)
-            break
-        except FileExistsError:
-            time.sleep(1)
+    # An flock ends with its holder, so that a run that was stopped leaves no stale lock.
+    fd = os.open(lock, os.O_CREAT | os.O_RDWR)
+    fcntl.flock(fd, fcntl.LOCK_EX)
     if key in BUILT:
-        lock.unlink()
+        os.close(fd)
         return BUILT[key]
     try:
         cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
@@ -121,7 +118,7 @@ def build(test, log):
         if run(cmd, ROOT, log, 5400, ("model", f"{test['top']}_{key}", "build")) != 0:
             return None
     finally:
-        lock.unlink()
+        os.close(fd)
     BUILT[key] = obj / "sim"
     return obj / "sim"
 
