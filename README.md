@@ -228,12 +228,33 @@ Other results:
 | `lbf_top` | 2 | 0 | 0 | 2 | 0 | 0 |
 | all | 188 | 12 | 2 | 43 | 3 | 0 |
 
-- CI time, measured on clean clones on this 8-core machine: `make lint elab` 3.3 minutes,
-  `make test` 28 minutes with 108 passed and the one listed known failure (while
-  `make mutants` ran beside it), `make formal` 2 minutes and `make mutants` 30 minutes while a full
-  `make test` ran beside it (schema builds 4, schema runs 6, plain reruns 3 and proofs
-  17 minutes). The whole `.ci/run` was not timed in one piece, and it is expected to take
-  more than the 40-minute aim.
+- CI time. The last `.ci/run` before the changes below took 3,306 s on the CI machine,
+  with every target one after another and the mutant proofs run in full. Earlier runs on
+  clean clones of this 8-core machine gave `make lint elab` 3.3 minutes, `make formal` 2
+  minutes, `make test` 28 minutes beside `make mutants` and `make mutants` 30 minutes (of
+  them 17 minutes of proofs). The proofs now come from their record, `make test` and
+  `make mutants` run side by side, and three 128-channel unit runs moved to `make regress`.
+  The new `.ci/run` has not been timed in one piece, on eight cores or on two. Its parts
+  were measured on clean clones with one or two jobs, while the shared machine ran at a
+  load average of 40 to 57 on its 8 cores, so the CPU times below hold and the wall times
+  are several times those of an idle machine:
+
+| Part | Measured by | CPU (min) | Wall (min) |
+|---|---|---|---|
+| 14 unit and 16-channel top-level models | `dv/run.py --jobs 1`, `build/tests/times.tsv` | 19.6 | 33.4 |
+| of them the 16-channel top-level model (15 MB of C++) | same | 4.3 | 6.9 |
+| 51 of the 16-channel tests, simulation | same | 3.0 | 5.5 |
+| the same tests, preparation and check | same | 2.0 | 4.0 |
+| 128-channel top-level model (68 MB of C++ in eight groups) | same | not finished within the build limit of 30 minutes | over 30 |
+| mutant schema builds, 16 copies | `mutants.py run --jobs 1 --threads 1` | 25.3 | 43.4 |
+| mutant schema runs | same | not finished, 118 of 245 mutants in 39 minutes | over 39 |
+| EQY proofs, 14 configurations of 12 mutants | `make mutants-proofs` at two jobs | 14.7 | 31.0 |
+| EQY proof of M07 | `make mutants-proofs` at one job | stopped at the 30-minute proof limit | 30.0 |
+
+  The 16-channel tests cost little beside their model builds. The 128-channel model
+  build, its simulations and the mutant runs dominate, and their CPU time is not known
+  yet, so neither the 40-minute aim on eight cores nor the 120-minute limit on two cores
+  is shown to be met.
 
 ### Synthesis
 
@@ -266,8 +287,12 @@ buffers are counted apart.
   earlier 64-to-1 lookup. The whole block at 128 channels is not synthesized, because its
   fanout repair needs more memory than the 24 GB machine gives one run.
 - There is no layout: `make pnr` is not set up.
-- `.ci/run` is expected to take more than its 40-minute aim on eight cores, most of it the
-  128-channel model build, the mutant proofs and the plain reruns of mutants.
+- The time of `.ci/run` is not measured since the proofs moved to their record and
+  `make test` and `make mutants` share one job budget. The CPU time of the 128-channel
+  model build, its simulations and the mutant runs is not known, so neither the
+  40-minute aim on eight cores nor the 120-minute limit on two cores is shown to be met.
+  The proof record holds no tool version, so a new Yosys or EQY does not call for new
+  proofs.
 - Area is over the plan. Flops: channel buffer 65,161 against about 48k (the 96-bit output
   window and a 32-bit row position per channel on top of the budgeted rows and staging),
   delay trackers and aperture state about 99k against about 70k, beam sum 36,451. Storage
