@@ -236,8 +236,8 @@ Other results:
   `make mutants` run side by side, and three 128-channel unit runs moved to `make regress`.
   The new `.ci/run` has not been timed in one piece, on eight cores or on two. Its parts
   were measured on clean clones with one or two jobs, while the shared machine ran at a
-  load average of 40 to 57 on its 8 cores, so the CPU times below hold and the wall times
-  are several times those of an idle machine:
+  one-minute load average of 22 to 84 on its 8 cores (40 to 55 most of the time), so the
+  CPU times below hold and the wall times are several times those of an idle machine:
 
 | Part | Measured by | CPU (min) | Wall (min) |
 |---|---|---|---|
