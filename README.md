@@ -247,14 +247,15 @@ Other results:
 | the same tests, preparation and check | same | 2.0 | 4.0 |
 | 128-channel top-level model (68 MB of C++ in eight groups) | same | not finished within the build limit of 30 minutes | over 30 |
 | mutant schema builds, 16 copies | `mutants.py run --jobs 1 --threads 1` | 25.3 | 43.4 |
-| mutant schema runs | same | not finished, 118 of 245 mutants in 39 minutes | over 39 |
+| mutant schema runs, 243 mutants | same | 29.3 | 50.4 |
+| mutant plain reruns | same | not finished | |
 | EQY proofs, 14 configurations of 12 mutants | `make mutants-proofs` at two jobs | 14.7 | 31.0 |
 | EQY proof of M07 | `make mutants-proofs` at one job | stopped at the 30-minute proof limit | 30.0 |
 
-  The 16-channel tests cost little beside their model builds. The 128-channel model
-  build, its simulations and the mutant runs dominate, and their CPU time is not known
-  yet, so neither the 40-minute aim on eight cores nor the 120-minute limit on two cores
-  is shown to be met.
+  The 16-channel tests cost little beside their model builds. The CPU time of the
+  128-channel model build, its simulations, the other 16-channel models and the plain
+  mutant reruns is not known yet, so neither the 40-minute aim on eight cores nor the
+  120-minute limit on two cores is shown to be met.
 
 ### Synthesis
 
@@ -289,7 +290,7 @@ buffers are counted apart.
 - There is no layout: `make pnr` is not set up.
 - The time of `.ci/run` is not measured since the proofs moved to their record and
   `make test` and `make mutants` share one job budget. The CPU time of the 128-channel
-  model build, its simulations and the mutant runs is not known, so neither the
+  model build, its simulations and the plain mutant reruns is not known, so neither the
   40-minute aim on eight cores nor the 120-minute limit on two cores is shown to be met.
   The proof record holds no tool version, so a new Yosys or EQY does not call for new
   proofs.
