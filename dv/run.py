@@ -2,12 +2,15 @@
 """Builds and runs the self-checking tests listed in dv/tests.txt."""
 
 import argparse
+import fcntl
 import fnmatch
 import hashlib
 import os
 import shlex
+import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -41,12 +44,43 @@ def known_failures():
     return names
 
 
-def run(cmd, cwd, log, timeout):
+TIMES = []  # (kind, name, phase, wall seconds, CPU seconds), one row per command
+TIMES_LOCK = threading.Lock()
+
+
+def run(cmd, cwd, log, timeout, record=None):
+    """Runs cmd in its own process group and returns its exit code.
+
+    The CPU time is taken from wait4, which counts every process of the command that its
+    shell waited for (the compiler jobs of a build, the simulator, the check script).
+    """
     with open(log, "a") as out:
         out.write(f"$ {cmd}\n")
         out.flush()
-        proc = subprocess.run(cmd, shell=True, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                              timeout=timeout, env=dict(os.environ, LBF_ROOT=str(ROOT)))
+        start = time.time()
+        proc = subprocess.Popen(cmd, shell=True, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                env=dict(os.environ, LBF_ROOT=str(ROOT)), start_new_session=True)
+        expired = threading.Event()
+
+        def kill():
+            expired.set()
+            os.killpg(proc.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, kill)
+        timer.start()
+        try:
+            _, status, usage = os.wait4(proc.pid, 0)
+        finally:
+            timer.cancel()
+        proc.returncode = os.waitstatus_to_exitcode(status)
+    if record:
+        row = (*record, time.time() - start, usage.ru_utime + usage.ru_stime)
+        with TIMES_LOCK:
+            TIMES.append(row)
+            with open(BUILD / "times.tsv", "a") as out:
+                out.write("\t".join(row[:3]) + f"\t{row[3]:.1f}\t{row[4]:.1f}\n")
+    if expired.is_set():
+        raise subprocess.TimeoutExpired(cmd, timeout)
     return proc.returncode
 
 
@@ -57,6 +91,11 @@ def build_key(test):
     return hashlib.sha1(f"{test['filelist']}|{test['top']}|{test['options']}".encode()).hexdigest()[:10]
 
 
+# Compile jobs per model, set from --jobs. The model is always split into four C++ groups,
+# so that its compile time and memory do not depend on the job count.
+BUILD_THREADS = 4
+
+
 def build(test, log):
     key = build_key(test)
     if key in BUILT:
@@ -64,25 +103,22 @@ def build(test, log):
     obj = BUILD / "obj" / f"{test['top']}_{key}"
     lock = obj.with_suffix(".lock")
     obj.parent.mkdir(parents=True, exist_ok=True)
-    while True:
-        try:
-            fd = os.open(lock, os.O_CREAT | os.O_EXCL)
-            os.close(fd)
-            break
-        except FileExistsError:
-            time.sleep(1)
+    # An flock ends with its holder, so that a run that was stopped leaves no stale lock.
+    fd = os.open(lock, os.O_CREAT | os.O_RDWR)
+    fcntl.flock(fd, fcntl.LOCK_EX)
     if key in BUILT:
-        lock.unlink()
+        os.close(fd)
         return BUILT[key]
     try:
         cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
-               f"--x-assign unique --x-initial unique -O2 -j 4 "
+               f"--x-assign unique --x-initial unique -O2 -j {BUILD_THREADS} --output-groups 4 "
                f"-f {test['filelist']} {ROOT}/rtl/lint/verilator.vlt --top-module {test['top']} "
                f"{test['options']} -Mdir {obj} -o sim")
-        if run(cmd, ROOT, log, 1800) != 0:
+        # The 128-channel top-level model takes over 30 minutes on a loaded or two-core machine.
+        if run(cmd, ROOT, log, 5400, ("model", f"{test['top']}_{key}", "build")) != 0:
             return None
     finally:
-        lock.unlink()
+        os.close(fd)
     BUILT[key] = obj / "sim"
     return obj / "sim"
 
@@ -110,24 +146,32 @@ def run_test(test, seed):
     log.write_text("")
     start = time.time()
     try:
-        if test["prep"] and run(test["prep"], ROOT, log, 1800) != 0:
+        if test["prep"] and run(test["prep"], ROOT, log, 1800, ("test", test["name"], "prep")) != 0:
             return test["name"], "prep failed", time.time() - start
         sim = build(test, log)
         if sim is None:
             return test["name"], "build failed", time.time() - start
         plus = test["plusargs"].replace("{work}", str(work))
         cmd = f"{sim} +verilator+rand+reset+2 +verilator+seed+{seed} {plus}"
-        if run(cmd, work, log, 3600) != 0:
+        if run(cmd, work, log, 3600, ("test", test["name"], "simulation")) != 0:
             return test["name"], "simulation failed", time.time() - start
         if PASS_MARK not in log.read_text():
             return test["name"], f"no '{PASS_MARK}' line", time.time() - start
         if test["check"]:
             check = test["check"].replace("{work}", str(work))
-            if run(check, ROOT, log, 1800) != 0:
+            if run(check, ROOT, log, 1800, ("test", test["name"], "check")) != 0:
                 return test["name"], "check failed", time.time() - start
     except subprocess.TimeoutExpired:
         return test["name"], "time-out", time.time() - start
     return test["name"], "ok", time.time() - start
+
+
+def write_times(wall, jobs):
+    """Prints the total of build/tests/times.tsv, which holds a row for every command as it ends."""
+    builds = sum(row[4] for row in TIMES if row[0] == "model")
+    tests = sum(row[4] for row in TIMES if row[0] == "test")
+    print(f"wall {wall / 60:.1f} min at {jobs} jobs, CPU {(builds + tests) / 60:.1f} min "
+          f"(model builds {builds / 60:.1f}, tests {tests / 60:.1f}), build/tests/times.tsv")
 
 
 def main():
@@ -138,6 +182,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, 3 * (os.cpu_count() or 2) // 4))
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
+    global BUILD_THREADS
+    BUILD_THREADS = max(1, min(4, args.jobs - 1))
 
     lists = args.list or [str(ROOT / "dv" / "tests.txt")]
     tests = [t for path in lists for t in parse_list(Path(path))
@@ -145,6 +191,9 @@ def main():
     if not tests:
         sys.exit("no test matches")
     known = known_failures()
+    started = time.time()
+    BUILD.mkdir(parents=True, exist_ok=True)
+    (BUILD / "times.tsv").write_text("kind\tname\tphase\twall_s\tcpu_s\n")
     # The models build in the background while the small tests run, and the 128-channel
     # tests come last, so that no runner waits for their long build. A failed build is not
     # recorded, so its tests build again and fail with its log.
@@ -171,6 +220,7 @@ def main():
     if expected:
         print(f"{expected} listed known failures (dv/known_failures.txt)")
     print(f"{passed} passed, {failed} failed")
+    write_times(time.time() - started, args.jobs)
     return 1 if failed else 0
 
 

@@ -72,7 +72,8 @@ IHP SG13G2 SRAM models from `$PDK_ROOT`.
 | `make test` | every self-checking test of `dv/tests.txt` through `dv/run.py` |
 | `make regress` | `make test` plus the longer runs of `dv/regress.txt` |
 | `make formal` | SymbiYosys proof of the commit logic (`dv/unit/control/formal/`) |
-| `make mutants` | the one-line RTL faults of `dv/mutants/table.tsv`, each applied to a copy and run against its unit's tests |
+| `make mutants` | the one-line RTL faults of `dv/mutants/table.tsv`, each applied to a copy and run against its unit's tests, with the proof verdicts taken from their record |
+| `make mutants-proofs` | every EQY proof of `dv/mutants/eqy/`, recorded with a hash of the files it reads in `dv/mutants/eqy/proofs.tsv` |
 | `make synth` | Yosys mapping to SG13G2 cells and macros and OpenSTA at the slow corner, table in `build/syn/report.md` |
 
 The test command, as CI runs it through `.ci/run`, is
@@ -81,13 +82,37 @@ The test command, as CI runs it through `.ci/run`, is
 make lint elab test formal mutants
 ```
 
-`make regress` adds what CI leaves out to stay within its time: the 128-channel delay
-runs `fe_delay_phased128`, `fe_delay_convex128` and `fe_frame45_128`, the delay-generator
-unit run `dg_unit128`, the 128-channel accuracy run `top_accuracy_128`, and the reseeded
-runs `packer_overrun_reseed`, `ddc_lines_reseed`, `framer_identity_reseed`,
-`cascade_unit_reseed`, `top_random_traffic_2` to `_4`, `top_cascade_random_2` and `_3`,
-and `fe_random_2` and `_3`. `make synth` runs outside CI, three runs at once (its run time
-as a whole has not been measured).
+`.ci/run` runs `make test` and `make mutants` side by side on one job budget, five eighths
+of the cores to the tests (`TEST_JOBS`) and the rest to the mutants (`MUTANT_JOBS`), with
+lint, elaboration and the formal proof beside them. Each stream keeps its log in
+`build/ci/` and prints its time. `dv/run.py` builds one model per file list, top and
+options, so tests that differ only in plusargs share it, builds the 128-channel models
+first and runs their tests last. It writes the wall and CPU time of every model build and
+test step to `build/tests/times.tsv`. `make mutants` prints the wall and CPU time of each
+phase.
+
+`make mutants` does not run the EQY proofs again. It takes their verdicts from
+`dv/mutants/eqy/proofs.tsv` and fails if a proof has no record there or if a file that the
+proof reads (its configuration, the mutant's row, the RTL files it names and the include
+files) no longer matches the recorded hash. A change to those files is therefore committed
+with the record that `make mutants-proofs` writes.
+
+CI leaves these runs out to stay within its time, and they run before a landing that
+touches what they cover:
+
+- `make regress`, the 128-channel runs beyond one per target: the delay runs
+  `fe_delay_phased128`, `fe_delay_convex128` and `fe_frame45_128`, the accuracy run
+  `top_accuracy_128`, and the unit runs `dg_unit128`, `chbuf_unit_128`, `bfsum_unit_128`
+  and `apod_unit_128`, which repeat the default-size runs of their testbenches at 128
+  channels.
+- `make regress`, the reseeded runs: `packer_overrun_reseed`, `ddc_lines_reseed`,
+  `framer_identity_reseed`, `cascade_unit_reseed`, `top_random_traffic_2` to `_4`,
+  `top_cascade_random_2` and `_3`, and `fe_random_2` and `_3`.
+- `make mutants-proofs`, the EQY proofs of surviving mutants, whose recorded verdicts CI
+  checks against the hashes of their inputs.
+- `python3 dv/mutants/mutants.py run --plain <ids>`, the rerun on a plain copy of the
+  surviving mutants listed in `dv/mutants/survivors.txt`.
+- `make synth`, three runs at once, whose time as a whole has not been measured.
 
 The expected self-test signature in `rtl/lbf_selftest_sig_pkg.sv` is generated from the
 reference model by `python3 dv/model/gen_selftest_signature.py` (`--check` compares the
@@ -209,12 +234,34 @@ Other results:
 | `lbf_top` | 3 | 0 | 0 | 0 | 1 | 0 |
 | all | 209 | 21 | 2 | 26 | 16 | 0 |
 
-- CI time, measured on clean clones on this 8-core machine: `make lint elab` 3.3 minutes,
-  `make test` 28 minutes with 108 passed and the one listed known failure (while
-  `make mutants` ran beside it), `make formal` 2 minutes and `make mutants` 30 minutes while a full
-  `make test` ran beside it (schema builds 4, schema runs 6, plain reruns 3 and proofs
-  17 minutes). The whole `.ci/run` was not timed in one piece, and it is expected to take
-  more than the 40-minute aim.
+- CI time. The last `.ci/run` before the changes below took 3,306 s on the CI machine,
+  with every target one after another and the mutant proofs run in full. Earlier runs on
+  clean clones of this 8-core machine gave `make lint elab` 3.3 minutes, `make formal` 2
+  minutes, `make test` 28 minutes beside `make mutants` and `make mutants` 30 minutes (of
+  them 17 minutes of proofs). The proofs now come from their record, `make test` and
+  `make mutants` run side by side, and three 128-channel unit runs moved to `make regress`.
+  The new `.ci/run` has not been timed in one piece, on eight cores or on two. Its parts
+  were measured on clean clones with one or two jobs, while the shared machine ran at a
+  one-minute load average of 22 to 84 on its 8 cores (40 to 55 most of the time), so the
+  CPU times below hold and the wall times are several times those of an idle machine:
+
+| Part | Measured by | CPU (min) | Wall (min) |
+|---|---|---|---|
+| 14 unit and 16-channel top-level models | `dv/run.py --jobs 1`, `build/tests/times.tsv` | 19.6 | 33.4 |
+| of them the 16-channel top-level model (15 MB of C++) | same | 4.3 | 6.9 |
+| 51 of the 16-channel tests, simulation | same | 3.0 | 5.5 |
+| the same tests, preparation and check | same | 2.0 | 4.0 |
+| 128-channel top-level model (68 MB of C++ in eight groups) | same | not finished within the build limit of 30 minutes | over 30 |
+| mutant schema builds, 16 copies | `mutants.py run --jobs 1 --threads 1` | 25.3 | 43.4 |
+| mutant schema runs, 243 mutants | same | 29.3 | 50.4 |
+| mutant plain reruns | same | not finished | |
+| EQY proofs, 14 configurations of 12 mutants | `make mutants-proofs` at two jobs | 14.7 | 31.0 |
+| EQY proof of M07 | `make mutants-proofs` at one job | stopped at the 30-minute proof limit | 30.0 |
+
+  The 16-channel tests cost little beside their model builds. The CPU time of the
+  128-channel model build, its simulations, the other 16-channel models and the plain
+  mutant reruns is not known yet, so neither the 40-minute aim on eight cores nor the
+  120-minute limit on two cores is shown to be met.
 
 ### Synthesis
 
@@ -266,8 +313,12 @@ run and marks a run taken on other RTL than the tree's.
   earlier 64-to-1 lookup. The whole block at 128 channels is not synthesized, because its
   fanout repair needs more memory than the 24 GB machine gives one run.
 - There is no layout: `make pnr` is not set up.
-- `.ci/run` is expected to take more than its 40-minute aim on eight cores, most of it the
-  128-channel model build, the mutant proofs and the plain reruns of mutants.
+- The time of `.ci/run` is not measured since the proofs moved to their record and
+  `make test` and `make mutants` share one job budget. The CPU time of the 128-channel
+  model build, its simulations and the plain mutant reruns is not known, so neither the
+  40-minute aim on eight cores nor the 120-minute limit on two cores is shown to be met.
+  The proof record holds no tool version, so a new Yosys or EQY does not call for new
+  proofs.
 - Area is over the plan. Flops: channel buffer 65,161 against about 48k (the 96-bit output
   window and a 32-bit row position per channel on top of the budgeted rows and staging),
   delay trackers and aperture state about 99k against about 70k, beam sum 36,451. Storage
