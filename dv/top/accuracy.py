@@ -37,6 +37,9 @@ TESTS = {
     "top_alias_tone": dict(channels=16, lines=[(code, 1, "tone") for code in (1, 3)]),
     "top_partition_drop": dict(channels=16, lines=[(1, 4, "chirp"), (1, 1, "tail")]),
 }
+# The same lines on a build with the SRAM macro models
+TESTS["top_accuracy_dec8_macros"] = TESTS["top_accuracy_dec8"]
+TESTS["top_alias_tone_macros"] = TESTS["top_alias_tone"]
 
 
 # STIMULUS

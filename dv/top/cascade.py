@@ -330,7 +330,7 @@ def prepare(work):
     if work.name.startswith("top_cascade_random_"):
         case = case_random(int(work.name.rsplit("_", 1)[1]))
     else:
-        case = CASES[work.name]()
+        case = CASES[work.name.removesuffix("_macros")]()
     fires, partners = case["fires"], case["partners"]
     k_of = k_schedule(case["k"])
     scan = two_chip_scan(samples=case.get("samples", SAMPLES),

@@ -155,6 +155,33 @@ def load_expect(work):
 
 
 # CHECKS
+def command_cycles(work):
+    """Cycle in which each command of script.txt started, from the notes of tb.log.
+
+    A command starts in the cycle whose end completed the command before it, so the
+    start of command i + 1 is the end of command i.
+    """
+    work = Path(work)
+    commands = [text.strip() for text in (work / "script.txt").read_text().splitlines()
+                if text.strip() and not text.lstrip().startswith("#")]
+    notes = []
+    for text in (work / "tb.log").read_text().splitlines():
+        head, _, rest = text.partition(": ")
+        fields = head.split()
+        if len(fields) == 2 and fields[0].isdigit():
+            notes.append((int(fields[0]), rest.strip()))
+    cycles = []
+    position = 0
+    for command in commands:
+        while position < len(notes) and notes[position][1] != command:
+            position += 1
+        if position == len(notes):
+            break
+        cycles.append(notes[position][0])
+        position += 1
+    return cycles
+
+
 def read_fires(work):
     fires = []
     origin = None
