@@ -218,23 +218,64 @@ F + L_MAX + C + 537 + D + dec * m, with C = K + CAS_LEAD the cascade delay.
 Reset
 -----
 
-Reset clears the valid bits of every pipeline step and shift-register position, the line
-parity and the output port. Outputs of lines in flight that are due from the reset on are
+Reset clears the valid bits of every pipeline step and centre-delay position, the tap
+rings, the line parity and the output port. Outputs of lines in flight that are due from the reset on are
 lost, outputs before it are unaffected, and a line may send its first sample in the first
-cycle after the reset ends. Data registers are not reset, because no tap is used without
-its valid bit.
+cycle after the reset ends. Data registers and the centre-delay RAMs are not reset, because no
+tap is used without its valid bit.
 
 Implementation
 --------------
 
-We keep each stage as a shift register that advances once per period, whether or not a
-sample arrives. Stage s has 18 x 2^(s-1) + 1 positions and taps every 2^(s-1) positions
-around its centre, so a sample reaches the centre a fixed time after it enters and the
-filter output needs no flush. Every position carries a valid bit and a line parity bit
-that flips at each line's first sample. A tap is used only when its position is valid and
-has the centre's parity, which implements the zero padding at both line ends. A stage
-that passes its input takes the centre position through the same pipeline, which gives
-the same delay as filtering.
+Stage s splits its input by role. A filtered output at an even centre c reads the centre
+and the odd-index samples c - 9 to c + 9 of its line, and no even-index sample other than
+the centre. We therefore keep two stores per stage.
+
+* The centre delay holds every input sample for 9 x 2^(s-1) periods, the time from its
+  arrival to its turn as the centre, so a sample reaches the centre a fixed time after it
+  enters and the filter output needs no flush. It is a two-port RAM behind
+  ``lbf_sram_2p``, one row per period and channel half. A period writes channels 0 to 3
+  with the tag in its tick cycle and channels 4 to 7 with the tag in the next cycle. The
+  two halves of the sample due at the centre are read one cycle ahead of their use and
+  registered, because the macro output arrives about 5.3 ns into the cycle at the slow
+  corner. The valid and line parity bits of the positions up to the centre stay in flops,
+  since reset clears them.
+* The tap ring holds the odd-index samples of the lines that the stage filters, 16 slots
+  of flops addressed by index bits 4 to 1. A slot also keeps index bit 5, the line parity
+  and the ``last`` flag. The tap c + o (o odd, |o| <= 9) is used when its slot has been
+  written, its parity is the centre's, its bit 5 is that of c + o, and c + o >= 0. A tap
+  past the line end finds the sample 32 indices back in its slot and is rejected by bit 5.
+  The ``last`` flag of tap c + 1 gives the ``last`` flag of the decimated output.
+
+Within a line, a slot is rewritten 32 S periods after it was written (S = 2^(s-1)), and
+its last use is 18 S periods after. Across a line boundary, the last output of a line of
+K stage inputs reads the slots of indices K - 11 to K - 1, while the next line has written
+at most indices 1 to 7 by then. Lines are a multiple of 128 samples, so K is a multiple of
+32 at every stage and the two sets of slots (10 to 15 and 0 to 3) never meet. An assertion
+checks the line length of every filtered line at the stage input.
+
+.. list-table:: Storage per stage
+   :header-rows: 1
+
+   * - Stage
+     - Centre delay (rows x bits)
+     - Macros
+     - Tap ring (flops)
+   * - 1
+     - 32 x 129
+     - four 256x32 and one 256x8 two-port
+     - 16 x 8 x 28 data, 64 control
+   * - 2
+     - 64 x 133
+     - four 256x32 and one 256x8 two-port
+     - 16 x 8 x 29 data, 64 control
+   * - 3
+     - 128 x 137
+     - four 256x32 and one 256x16 two-port
+     - 16 x 8 x 30 data, 64 control
+
+The smallest shape of the RAM wrappers has 256 rows, so the centre delays fill an eighth
+to a half of their macros.
 
 The gain and mixer multipliers are shared between beams 0 and 1 in one cycle and beams 2
 and 3 in the next. Each halfband stage has constant multipliers for four of its eight
@@ -247,11 +288,11 @@ after the table read.
 
    * - Step
      - Enters at
-   * - stage 1 shift register
+   * - stage 1 centre delay and tap ring
      - 2
-   * - stage 2 shift register
+   * - stage 2 centre delay and tap ring
      - 13 (centre of stage 1 at 11)
-   * - stage 3 shift register
+   * - stage 3 centre delay and tap ring
      - 33 (centre of stage 2 at 31)
    * - output register
      - 72 (centre of stage 3 at 69, rounding at 71)
@@ -368,6 +409,8 @@ bit for bit, with its timing, tags and saturation flag.
      - the measurement of :doc:`../specification` at decimation 2, 4 and 8 on the RTL,
        at least 66 dB, at the back-end full scale with the error budget above, and at the
        16-channel front-end full scale
+   * - ``ddc_accuracy_macros``
+     - ``ddc_accuracy`` with the centre delays on the SG13G2 two-port SRAM models
    * - ``backend_chain``, ``backend_order``
      - the back end behind the framer and the FFTs, line order and output timing, and a
        self-test line between bus lines, checked on the packer's signature port

@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/lbf_pkg.sv
 rtl/lbf_ddc_table_pkg.sv
+rtl/lbf_sram_2p.sv
 rtl/lbf_ddc_nco.sv
 rtl/lbf_ddc_mix.sv
 rtl/lbf_ddc_halfband.sv
