@@ -19,7 +19,7 @@ module lbf_ddc
 
   `include "lbf_assert.svh"
 
-  localparam int unsigned NUM_CHANNELS = 2 * NUM_BEAMS;
+  localparam int unsigned NUM_IQ = 2 * NUM_BEAMS;  // I and Q of every beam
   localparam int unsigned MIX_W = 28;
   localparam int unsigned OUT_W = MIX_W + 3;
   localparam logic [3:0] SELFTEST_SHIFT = 4'd8;
@@ -27,7 +27,7 @@ module lbf_ddc
   // GAIN AND MIXING
   logic mix_valid, mix_parity;
   lbf_tag_t mix_tag;
-  logic signed [MIX_W-1:0] mix_data[NUM_CHANNELS];
+  logic signed [MIX_W-1:0] mix_data[NUM_IQ];
 
   lbf_ddc_mix u_mix (
       .clk_i       (clk_i),
@@ -48,13 +48,13 @@ module lbf_ddc
   // HALFBAND CHAIN
   logic stage1_valid, stage1_parity;
   lbf_tag_t stage1_tag;
-  logic signed [MIX_W:0] stage1_data[NUM_CHANNELS];
+  logic signed [MIX_W:0] stage1_data[NUM_IQ];
   logic stage2_valid, stage2_parity;
   lbf_tag_t stage2_tag;
-  logic signed [MIX_W+1:0] stage2_data[NUM_CHANNELS];
+  logic signed [MIX_W+1:0] stage2_data[NUM_IQ];
   logic stage3_valid, stage3_parity;
   lbf_tag_t stage3_tag;
-  logic signed [OUT_W-1:0] stage3_data[NUM_CHANNELS];
+  logic signed [OUT_W-1:0] stage3_data[NUM_IQ];
 
   lbf_ddc_halfband #(
       .STAGE(1),
@@ -113,7 +113,7 @@ module lbf_ddc
   // OUTPUT ROUNDING
   logic y_valid_q;
   lbf_tag_t y_tag_q;
-  logic signed [OUT_W-1:0] y_q[NUM_CHANNELS];
+  logic signed [OUT_W-1:0] y_q[NUM_IQ];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -132,15 +132,15 @@ module lbf_ddc
 
   lbf_desc_t y_desc;
   logic [3:0] shift;
-  logic signed [IQ_W-1:0] rounded[NUM_CHANNELS];
-  logic [NUM_CHANNELS-1:0] saturated;
+  logic signed [IQ_W-1:0] rounded[NUM_IQ];
+  logic [NUM_IQ-1:0] saturated;
 
   assign y_desc = desc_i[y_tag_q.slot];
   assign shift = (y_desc.bank == BANK_SELFTEST) ? SELFTEST_SHIFT :
       bank_regs_i[y_desc.bank[0]].output_shift;
 
   always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
+    for (int c = 0; c < NUM_IQ; c++) begin
       logic signed [OUT_W:0] biased;
       logic signed [OUT_W:0] shifted;
       biased = (shift == '0) ? (OUT_W + 1)'(y_q[c]) :
