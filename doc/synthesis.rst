@@ -34,9 +34,13 @@ constraints applied to their ports.
    * - ``bfsum128``
      - ``lbf_bfsum``
      - 128
+   * - ``backend128``
+     - ``lbf_ddc``
+     - 128 (no effect, the back end does not depend on it)
 
-The whole block at 128 channels is not run. The four unit runs hold nearly all of its
-channel-dependent logic, about 3.7 million cells together. The fanout repair needs about
+The back end does not scale with the channel count. ``backend128`` runs it alone so that
+its flops, macros and slack are reported apart from the block. The whole block at 128 channels is not run. The four channel-dependent unit runs
+hold nearly all of its channel-dependent logic, about 3.7 million cells together. The fanout repair needs about
 3.7 GB for the one million cells of the 16-channel block, so a flat 128-channel block would
 need well over 15 GB in that step, more than a shared 24 GB machine can give one run. The
 units are therefore synthesized and timed one at a time.
