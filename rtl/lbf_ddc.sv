@@ -5,6 +5,7 @@ module lbf_ddc
     input logic clk_i,
     input logic rst_ni,
     input lbf_timebase_t tb_i,
+    input logic tick_next_i,
     input lbf_desc_t desc_i[NUM_SLOTS],
     input lbf_bank_regs_t bank_regs_i[NUM_BANKS],
     input logic [GAIN_W-1:0] gain_i[NUM_BANKS][GAIN_TABLE_LEN],
@@ -18,6 +19,19 @@ module lbf_ddc
 );
 
   `include "lbf_assert.svh"
+
+  // TICK COPY
+  // The unit runs on its own copy of the tick, registered from tick_next_i, so the tick
+  // net of the block drives one flop here.
+  logic tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q <= 1'b0;
+    end else begin
+      tick_q <= tick_next_i;
+    end
+  end
 
   localparam int unsigned NUM_IQ = 2 * NUM_BEAMS;  // I and Q of every beam
   localparam int unsigned MIX_W = 28;
@@ -33,6 +47,7 @@ module lbf_ddc
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .tb_i        (tb_i),
+      .tick_next_i (tick_next_i),
       .desc_i      (desc_i),
       .bank_regs_i (bank_regs_i),
       .gain_i      (gain_i),
@@ -63,6 +78,7 @@ module lbf_ddc
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .tb_i        (tb_i),
+      .tick_next_i (tick_next_i),
       .desc_i      (desc_i),
       .in_valid_i  (mix_valid),
       .in_parity_i (mix_parity),
@@ -81,6 +97,7 @@ module lbf_ddc
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .tb_i        (tb_i),
+      .tick_next_i (tick_next_i),
       .desc_i      (desc_i),
       .in_valid_i  (stage1_valid),
       .in_parity_i (stage1_parity),
@@ -99,6 +116,7 @@ module lbf_ddc
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .tb_i        (tb_i),
+      .tick_next_i (tick_next_i),
       .desc_i      (desc_i),
       .in_valid_i  (stage2_valid),
       .in_parity_i (stage2_parity),
@@ -118,13 +136,13 @@ module lbf_ddc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       y_valid_q <= 1'b0;
-    end else if (tb_i.tick) begin
+    end else if (tick_q) begin
       y_valid_q <= stage3_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (tb_i.tick && stage3_valid) begin
+    if (tick_q && stage3_valid) begin
       y_tag_q <= stage3_tag;
       y_q     <= stage3_data;
     end
@@ -160,8 +178,8 @@ module lbf_ddc
       iq_o       <= '0;
       iq_sat_o   <= 1'b0;
     end else begin
-      iq_valid_o <= !tb_i.tick && y_valid_q;
-      if (!tb_i.tick && y_valid_q) begin
+      iq_valid_o <= !tick_q && y_valid_q;
+      if (!tick_q && y_valid_q) begin
         iq_tag_o <= y_tag_q;
         iq_sat_o <= |saturated;
         for (int b = 0; b < NUM_BEAMS; b++) begin
@@ -176,6 +194,7 @@ module lbf_ddc
   assign unused_fields = ^{stage3_parity, y_desc};
 
   // ASSERTIONS
+  `LBF_ASSERT(a_tick_copy, tick_q == tb_i.tick)
   `LBF_ASSERT(a_iq_on_tick, iq_valid_o |-> tb_i.tick)
   `LBF_ASSERT(a_iq_single_cycle, iq_valid_o |=> !iq_valid_o)
   `LBF_ASSERT_KNOWN(a_iq_valid_known, iq_valid_o)

@@ -11,6 +11,7 @@ module lbf_ddc_halfband
     input logic clk_i,
     input logic rst_ni,
     input lbf_timebase_t tb_i,
+    input logic tick_next_i,
     input lbf_desc_t desc_i[NUM_SLOTS],
     input logic in_valid_i,
     input logic in_parity_i,
@@ -23,6 +24,19 @@ module lbf_ddc_halfband
 );
 
   `include "lbf_assert.svh"
+
+  // TICK COPY
+  // The unit runs on its own copy of the tick, registered from tick_next_i, so the tick
+  // net of the block drives one flop here.
+  logic tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q <= 1'b0;
+    end else begin
+      tick_q <= tick_next_i;
+    end
+  end
 
   localparam int unsigned HALF = NUM_CHANNELS / 2;  // channels served per cycle
   localparam int unsigned STRIDE = 1 << (STAGE - 1);
@@ -48,13 +62,13 @@ module lbf_ddc_halfband
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-    end else if (tb_i.tick) begin
+    end else if (tick_q) begin
       valid_q <= {valid_q[CENTER-1:0], in_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (tb_i.tick) begin
+    if (tick_q) begin
       parity_q <= {parity_q[CENTER-1:0], in_parity_i};
     end
   end
@@ -80,14 +94,14 @@ module lbf_ddc_halfband
     if (!rst_ni) begin
       row_q      <= '0;
       hi_valid_q <= 1'b0;
-    end else if (tb_i.tick) begin
+    end else if (tick_q) begin
       row_q      <= row_q + 1'b1;
       hi_valid_q <= in_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (tb_i.tick) begin
+    if (tick_q) begin
       hi_tag_q <= in_tag_i;
       for (int c = 0; c < HALF; c++) hi_data_q[c] <= in_data_i[c+HALF];
     end
@@ -97,10 +111,10 @@ module lbf_ddc_halfband
     for (int c = 0; c < HALF; c++) lo_data[c] = in_data_i[c];
   end
 
-  assign delay_write = tb_i.tick ? in_valid_i : hi_valid_q;
-  assign write_addr  = tb_i.tick ? {row_q, 1'b0} : {row_q - 1'b1, 1'b1};
-  assign write_word  = tb_i.tick ? {in_tag_i, lo_data} : {hi_tag_q, hi_data_q};
-  assign read_addr   = {row_q - ROW_W'(CENTER), tb_i.tick};
+  assign delay_write = tick_q ? in_valid_i : hi_valid_q;
+  assign write_addr  = tick_q ? {row_q, 1'b0} : {row_q - 1'b1, 1'b1};
+  assign write_word  = tick_q ? {in_tag_i, lo_data} : {hi_tag_q, hi_data_q};
+  assign read_addr   = {row_q - ROW_W'(CENTER), tick_q};
 
   lbf_sram_2p #(
       .DEPTH(DELAY_DEPTH),
@@ -134,7 +148,7 @@ module lbf_ddc_halfband
   logic [RING_SLOTS-1:0][NUM_CHANNELS-1:0][IN_W-1:0] ring_data_q;
 
   assign in_filter  = (desc_i[in_tag_i.slot].entry.decimation >= lbf_dec_e'(STAGE));
-  assign ring_write = tb_i.tick && in_valid_i && in_tag_i.index[0] && in_filter;
+  assign ring_write = tick_q && in_valid_i && in_tag_i.index[0] && in_filter;
   assign ring_slot  = in_tag_i.index[RING_W:1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -190,7 +204,7 @@ module lbf_ddc_halfband
   always_comb begin
     for (int i = 0; i < HALF; i++) begin
       int c;
-      c = tb_i.tick ? i + HALF : i;
+      c = tick_q ? i + HALF : i;
       center[i] = $signed(center_word_q[i*IN_W+:IN_W]);
       for (int t = 0; t < HALFBAND_PAIRS; t++) begin
         logic signed [IN_W:0] newer, older;
@@ -213,13 +227,13 @@ module lbf_ddc_halfband
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_valid_q <= 1'b0;
-    end else if (!tb_i.tick) begin
+    end else if (!tick_q) begin
       pending_valid_q <= valid_q[CENTER] && (!filter || !center_tag.index[0]);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!tb_i.tick) begin
+    if (!tick_q) begin
       filter_q         <= filter;
       pending_parity_q <= parity_q[CENTER];
       pending_tag_q    <= center_tag;
@@ -263,7 +277,7 @@ module lbf_ddc_halfband
   lbf_tag_t out_tag_q;
 
   always_ff @(posedge clk_i) begin
-    if (tb_i.tick) begin
+    if (tick_q) begin
       low_q <= result;
     end else begin
       for (int i = 0; i < HALF; i++) begin
@@ -278,12 +292,12 @@ module lbf_ddc_halfband
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-    end else if (!tb_i.tick) begin
+    end else if (!tick_q) begin
       out_valid_q <= pending_valid_q;
     end
   end
 
-  assign out_valid_o  = out_valid_q && tb_i.tick;
+  assign out_valid_o  = out_valid_q && tick_q;
   assign out_parity_o = out_parity_q;
   assign out_tag_o    = out_tag_q;
   assign out_data_o   = out_q;
@@ -292,6 +306,7 @@ module lbf_ddc_halfband
   assign unused_period = ^tb_i.period;
 
   // ASSERTIONS
+  `LBF_ASSERT(a_tick_copy, tick_q == tb_i.tick)
   // The ring keeps a line's tail apart from the next line's head only for whole lines.
   logic whole_line;
   logic neighbour_masked;

@@ -9,6 +9,7 @@ module lbf_ddc_mix
     input logic clk_i,
     input logic rst_ni,
     input lbf_timebase_t tb_i,
+    input logic tick_next_i,
     input lbf_desc_t desc_i[NUM_SLOTS],
     input lbf_bank_regs_t bank_regs_i[NUM_BANKS],
     input logic [GAIN_W-1:0] gain_i[NUM_BANKS][GAIN_TABLE_LEN],
@@ -22,6 +23,19 @@ module lbf_ddc_mix
 );
 
   `include "lbf_assert.svh"
+
+  // TICK COPY
+  // The unit runs on its own copy of the tick, registered from tick_next_i, so the tick
+  // net of the block drives one flop here.
+  logic tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q <= 1'b0;
+    end else begin
+      tick_q <= tick_next_i;
+    end
+  end
 
   localparam int unsigned SEGMENT_W = 7;  // 128 samples per gain entry
   localparam int unsigned GAIN_INDEX_W = $clog2(GAIN_TABLE_LEN);
@@ -65,14 +79,14 @@ module lbf_ddc_mix
     if (!rst_ni) begin
       valid0_q <= 1'b0;
       parity_q <= 1'b0;
-    end else if (tb_i.tick) begin
+    end else if (tick_q) begin
       valid0_q <= rf_valid_i;
       if (rf_valid_i && rf_tag_i.first) parity_q <= !parity_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (tb_i.tick && rf_valid_i) begin
+    if (tick_q && rf_valid_i) begin
       tag0_q     <= rf_tag_i;
       beam0_q    <= rf_beam_i;
       gain_lo_q  <= gain_lo;
@@ -112,13 +126,13 @@ module lbf_ddc_mix
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid1_q <= 1'b0;
-    end else if (!tb_i.tick) begin
+    end else if (!tick_q) begin
       valid1_q <= valid0_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!tb_i.tick) begin
+    if (!tick_q) begin
       parity1_q <= parity_q;
       tag1_q    <= tag0_q;
       beam1_q   <= beam0_q;
@@ -135,7 +149,7 @@ module lbf_ddc_mix
 
   for (genvar k = 0; k < 2; k++) begin : gen_gain
     logic signed [GAIN_PROD_W-1:0] product;
-    assign gain_in[k] = tb_i.tick ? beam1_q[k] : beam1_q[k+2];
+    assign gain_in[k] = tick_q ? beam1_q[k] : beam1_q[k+2];
     assign product = gain_in[k] * $signed({1'b0, gain1_q});
     assign gained[k] = MIX_W'((product + GAIN_PROD_W'(1 << 11)) >>> 12);
   end
@@ -146,13 +160,13 @@ module lbf_ddc_mix
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid2_q <= 1'b0;
-    end else if (tb_i.tick) begin
+    end else if (tick_q) begin
       valid2_q <= valid1_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (tb_i.tick) begin
+    if (tick_q) begin
       gained_lo_q <= gained;
       parity2_q   <= parity1_q;
       tag2_q      <= tag1_q;
@@ -170,7 +184,7 @@ module lbf_ddc_mix
 
   for (genvar k = 0; k < 2; k++) begin : gen_mix
     logic signed [MIX_PROD_W-1:0] product_i, product_q;
-    assign mix_in[k] = tb_i.tick ? gained_hi_q[k] : gained_lo_q[k];
+    assign mix_in[k] = tick_q ? gained_hi_q[k] : gained_lo_q[k];
     assign product_i = mix_in[k] * nco_cos;
     assign product_q = mix_in[k] * nco_nsin;
     assign mixed[2*k] = MIX_W'((product_i + MIX_PROD_W'(1 << 14)) >>> 15);
@@ -178,12 +192,12 @@ module lbf_ddc_mix
   end
 
   always_ff @(posedge clk_i) begin
-    if (!tb_i.tick) mixed_lo_q <= mixed;
+    if (!tick_q) mixed_lo_q <= mixed;
   end
 
   // OUTPUT
   // The first halfband stage takes the result at the end of the tick cycle.
-  assign mix_valid_o = valid2_q && tb_i.tick;
+  assign mix_valid_o = valid2_q && tick_q;
   assign mix_parity_o = parity2_q;
   assign mix_tag_o = tag2_q;
   always_comb begin
@@ -197,6 +211,7 @@ module lbf_ddc_mix
   assign unused_fields = ^{desc, bank_regs_i[0], bank_regs_i[1], tb_i.period};
 
   // ASSERTIONS
+  `LBF_ASSERT(a_tick_copy, tick_q == tb_i.tick)
   `LBF_ASSERT(a_rf_on_tick, rf_valid_i |-> tb_i.tick)
   `LBF_ASSERT_KNOWN(a_mix_valid_known, mix_valid_o)
 

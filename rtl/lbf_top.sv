@@ -65,9 +65,6 @@ module lbf_top
   // SHARED STATE
   lbf_timebase_t tb;
   logic tick_next;
-  logic unused_tick_next;
-
-  assign unused_tick_next = tick_next;
   logic [NUM_SLOTS-1:0] slot_valid;
   lbf_desc_t desc[NUM_SLOTS];
   logic [NUM_CHANNELS-1:0] dead_mask[NUM_SLOTS];
@@ -455,6 +452,7 @@ module lbf_top
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
       .tb_i       (tb),
+      .tick_next_i(tick_next),
       .desc_i     (desc),
       .bank_regs_i(bank_regs),
       .gain_i     (gain_table),

@@ -21,6 +21,9 @@ Ports
    * - Port
      - Dir
      - Description
+   * - ``tick_next_i``
+     - in
+     - the value of ``tb_i.tick`` in the next cycle
    * - ``desc_i[NUM_SLOTS]``
      - in
      - descriptors, read by the slot of the sample
@@ -218,11 +221,11 @@ F + L_MAX + C + 537 + D + dec * m, with C = K + CAS_LEAD the cascade delay.
 Reset
 -----
 
-Reset clears the valid bits of every pipeline step and centre-delay position, the tap
-rings, the line parity and the output port. Outputs of lines in flight that are due from the reset on are
-lost, outputs before it are unaffected, and a line may send its first sample in the first
-cycle after the reset ends. Data registers and the centre-delay RAMs are not reset, because no
-tap is used without its valid bit.
+Reset clears the tick copies, the valid bits of every pipeline step, centre-delay position
+and tap-ring slot, the line parity and the output port. Outputs of lines in flight
+that are due from the reset on are lost, outputs before it are unaffected, and a line may
+send its first sample in the first cycle after the reset ends. Data registers and the
+centre-delay RAMs are not reset, because no tap is used without its valid bit.
 
 Implementation
 --------------
@@ -276,6 +279,13 @@ checks the line length of every filtered line at the stage input.
 
 The smallest shape of the RAM wrappers has 256 rows, so the centre delays fill an eighth
 to a half of their macros.
+
+The gain and mixing unit, each halfband stage and the output rounding run on their own
+registered copy of the tick, loaded from ``tick_next_i``. The tick of a stage selects the
+channel half of every tap and enables most of its registers, so a copy per unit keeps the
+block's tick net to a few flops and starts each of these trees at a clock edge. Each copy
+is in its own module, so the synthesis flow, which keeps the hierarchy, does not merge
+them.
 
 The gain and mixer multipliers are shared between beams 0 and 1 in one cycle and beams 2
 and 3 in the next. Each halfband stage has constant multipliers for four of its eight

@@ -115,10 +115,16 @@ module tb_backend_chain
       .out_data_o (ifft_data)
   );
 
+  // The time base of the testbench toggles the tick in every cycle out of reset.
+  logic tick_next;
+
+  assign tick_next = rst_ni && !tb_i.tick;
+
   lbf_ddc u_ddc (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .tb_i       (tb_i),
+      .tick_next_i(tick_next),
       .desc_i     (desc_i),
       .bank_regs_i(bank_regs_i),
       .gain_i     (gain_i),

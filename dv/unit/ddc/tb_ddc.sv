@@ -6,6 +6,7 @@ module tb_ddc;
   logic clk = 1'b0;
   logic rst_n;
   lbf_timebase_t tb;
+  logic tick_next;
   lbf_desc_t desc[NUM_SLOTS];
   lbf_bank_regs_t bank_regs[NUM_BANKS];
   logic [GAIN_W-1:0] gain[NUM_BANKS][GAIN_TABLE_LEN];
@@ -23,6 +24,7 @@ module tb_ddc;
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .tb_i       (tb),
+      .tick_next_i(tick_next),
       .desc_i     (desc),
       .bank_regs_i(bank_regs),
       .gain_i     (gain),
@@ -36,6 +38,8 @@ module tb_ddc;
   );
 
   // TIME BASE
+  assign tick_next = rst_n && !tb.tick;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tb.tick   <= 1'b0;
