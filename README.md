@@ -139,8 +139,9 @@ Other results:
   `fe_delay_phased128`, `fe_delay_convex128` and `fe_frame45_128` come from the delay
   generator as it is, before the cascade and the self-test were wired in, and
   `top_accuracy_128` ran on the new back end before the merge.
-- The SG13G2 SRAM macro models pass the channel-buffer unit test and a top-level
-  unit-spectrum line (`chbuf_unit_16_macros`, `top_unit_spectrum_macros`).
+- The SG13G2 SRAM macro models pass the channel-buffer unit test, the back-end accuracy
+  test and a top-level unit-spectrum line (`chbuf_unit_16_macros`, `ddc_accuracy_macros`,
+  `top_unit_spectrum_macros`).
 - `make formal` proves by induction on an 8-channel control block that no line straddles
   two generations, that the scan entry comes from the descriptor's bank, that no swap
   happens during admission and that the shadow is never written while its lines are in
@@ -245,10 +246,15 @@ buffers are counted apart.
 - Area is over the plan. Flops: channel buffer 65,161 against about 48k (the 96-bit output
   window and a 32-bit row position per channel on top of the budgeted rows and staging),
   delay trackers and aperture state about 99k against about 70k, beam sum 36,451. Storage
-  over 4,096 bits still in flops: two halfband delay lines of the back end (6,209 and
-  11,419 bits), the cascade's 64 x 112-bit partner FIFO, whose sample written in one cycle
-  is compared in the next, and about 13.3k bits of element, window, gain and bank-register
-  tables in the configuration bank at 128 channels.
+  over 4,096 bits still in flops: the cascade's 64 x 112-bit partner FIFO, whose sample
+  written in one cycle is compared in the next, and about 13.3k bits of element, window,
+  gain and bank-register tables in the configuration bank at 128 channels.
+- The back end's halfband centre delays use 32 to 128 rows of 256-row two-port macros, 15
+  macros in all, because 256 rows is the smallest shape of the RAM wrappers. Yosys
+  `synth -noabc` of `lbf_ddc` alone counted 17,309 flops and 15 macros before the five
+  tick copies were added, against 36,773 flops with the delays in flops. The macros (about 1.3 mm^2 from their sizes) take
+  more area than the 19,464 flops they replace. The odd-tap rings stay in flops, 3,584 to
+  3,840 data bits per stage. The `backend128` run of `make synth` has not been taken.
 - The aperture lookup is 112 cells under its 80k-cell limit. A channel-beam's weight can
   be up to three samples old, and one that enters the aperture takes the edge entry
   until its next refresh, as the aperture section specifies.
