@@ -38,7 +38,7 @@ regress:
 # At most SYNTH_JOBS runs at once, the longest first, because a 128-channel run needs up
 # to 6 GB. SYNTH_LAUNCH may name a command that starts each run (a machine-wide slot).
 SYNTH_RUNS := top16:lbf_top:16 bfsum128:lbf_bfsum:128 apod128:lbf_apod:128 \
-              delaygen128:lbf_delaygen:128 chbuf128:lbf_chbuf:128
+              delaygen128:lbf_delaygen:128 backend128:lbf_ddc:128 chbuf128:lbf_chbuf:128
 SYNTH_JOBS ?= 3
 SYNTH_LAUNCH ?=
 

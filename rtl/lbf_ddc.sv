@@ -5,6 +5,7 @@ module lbf_ddc
     input logic clk_i,
     input logic rst_ni,
     input lbf_timebase_t tb_i,
+    input logic tick_next_i,
     input lbf_desc_t desc_i[NUM_SLOTS],
     input lbf_bank_regs_t bank_regs_i[NUM_BANKS],
     input logic [GAIN_W-1:0] gain_i[NUM_BANKS][GAIN_TABLE_LEN],
@@ -19,7 +20,20 @@ module lbf_ddc
 
   `include "lbf_assert.svh"
 
-  localparam int unsigned NUM_CHANNELS = 2 * NUM_BEAMS;
+  // TICK COPY
+  // The unit runs on its own copy of the tick, registered from tick_next_i, so the tick
+  // net of the block drives one flop here.
+  logic tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q <= 1'b0;
+    end else begin
+      tick_q <= tick_next_i;
+    end
+  end
+
+  localparam int unsigned NUM_IQ = 2 * NUM_BEAMS;  // I and Q of every beam
   localparam int unsigned MIX_W = 28;
   localparam int unsigned OUT_W = MIX_W + 3;
   localparam logic [3:0] SELFTEST_SHIFT = 4'd8;
@@ -27,12 +41,13 @@ module lbf_ddc
   // GAIN AND MIXING
   logic mix_valid, mix_parity;
   lbf_tag_t mix_tag;
-  logic signed [MIX_W-1:0] mix_data[NUM_CHANNELS];
+  logic signed [MIX_W-1:0] mix_data[NUM_IQ];
 
   lbf_ddc_mix u_mix (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .tb_i        (tb_i),
+      .tick_next_i (tick_next_i),
       .desc_i      (desc_i),
       .bank_regs_i (bank_regs_i),
       .gain_i      (gain_i),
@@ -48,13 +63,13 @@ module lbf_ddc
   // HALFBAND CHAIN
   logic stage1_valid, stage1_parity;
   lbf_tag_t stage1_tag;
-  logic signed [MIX_W:0] stage1_data[NUM_CHANNELS];
+  logic signed [MIX_W:0] stage1_data[NUM_IQ];
   logic stage2_valid, stage2_parity;
   lbf_tag_t stage2_tag;
-  logic signed [MIX_W+1:0] stage2_data[NUM_CHANNELS];
+  logic signed [MIX_W+1:0] stage2_data[NUM_IQ];
   logic stage3_valid, stage3_parity;
   lbf_tag_t stage3_tag;
-  logic signed [OUT_W-1:0] stage3_data[NUM_CHANNELS];
+  logic signed [OUT_W-1:0] stage3_data[NUM_IQ];
 
   lbf_ddc_halfband #(
       .STAGE(1),
@@ -63,6 +78,7 @@ module lbf_ddc
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .tb_i        (tb_i),
+      .tick_next_i (tick_next_i),
       .desc_i      (desc_i),
       .in_valid_i  (mix_valid),
       .in_parity_i (mix_parity),
@@ -81,6 +97,7 @@ module lbf_ddc
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .tb_i        (tb_i),
+      .tick_next_i (tick_next_i),
       .desc_i      (desc_i),
       .in_valid_i  (stage1_valid),
       .in_parity_i (stage1_parity),
@@ -99,6 +116,7 @@ module lbf_ddc
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .tb_i        (tb_i),
+      .tick_next_i (tick_next_i),
       .desc_i      (desc_i),
       .in_valid_i  (stage2_valid),
       .in_parity_i (stage2_parity),
@@ -113,18 +131,18 @@ module lbf_ddc
   // OUTPUT ROUNDING
   logic y_valid_q;
   lbf_tag_t y_tag_q;
-  logic signed [OUT_W-1:0] y_q[NUM_CHANNELS];
+  logic signed [OUT_W-1:0] y_q[NUM_IQ];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       y_valid_q <= 1'b0;
-    end else if (tb_i.tick) begin
+    end else if (tick_q) begin
       y_valid_q <= stage3_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (tb_i.tick && stage3_valid) begin
+    if (tick_q && stage3_valid) begin
       y_tag_q <= stage3_tag;
       y_q     <= stage3_data;
     end
@@ -132,15 +150,15 @@ module lbf_ddc
 
   lbf_desc_t y_desc;
   logic [3:0] shift;
-  logic signed [IQ_W-1:0] rounded[NUM_CHANNELS];
-  logic [NUM_CHANNELS-1:0] saturated;
+  logic signed [IQ_W-1:0] rounded[NUM_IQ];
+  logic [NUM_IQ-1:0] saturated;
 
   assign y_desc = desc_i[y_tag_q.slot];
   assign shift = (y_desc.bank == BANK_SELFTEST) ? SELFTEST_SHIFT :
       bank_regs_i[y_desc.bank[0]].output_shift;
 
   always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
+    for (int c = 0; c < NUM_IQ; c++) begin
       logic signed [OUT_W:0] biased;
       logic signed [OUT_W:0] shifted;
       biased = (shift == '0) ? (OUT_W + 1)'(y_q[c]) :
@@ -160,8 +178,8 @@ module lbf_ddc
       iq_o       <= '0;
       iq_sat_o   <= 1'b0;
     end else begin
-      iq_valid_o <= !tb_i.tick && y_valid_q;
-      if (!tb_i.tick && y_valid_q) begin
+      iq_valid_o <= !tick_q && y_valid_q;
+      if (!tick_q && y_valid_q) begin
         iq_tag_o <= y_tag_q;
         iq_sat_o <= |saturated;
         for (int b = 0; b < NUM_BEAMS; b++) begin
@@ -176,6 +194,7 @@ module lbf_ddc
   assign unused_fields = ^{stage3_parity, y_desc};
 
   // ASSERTIONS
+  `LBF_ASSERT(a_tick_copy, tick_q == tb_i.tick)
   `LBF_ASSERT(a_iq_on_tick, iq_valid_o |-> tb_i.tick)
   `LBF_ASSERT(a_iq_single_cycle, iq_valid_o |=> !iq_valid_o)
   `LBF_ASSERT_KNOWN(a_iq_valid_known, iq_valid_o)
