@@ -7,6 +7,7 @@ module lbf_bfsum
     input logic clk_i,
     input logic rst_ni,
     input lbf_timebase_t tb_i,
+    input logic tick_next_i,
     input logic cb_valid_i,
     input lbf_tag_t cb_tag_i,
     input logic signed [SAMPLE_W-1:0] cb_window_i[NUM_CHANNELS][WINDOW_LEN],
@@ -39,11 +40,43 @@ module lbf_bfsum
   localparam int unsigned SAMPLE_COUNT_W = $clog2(NUM_CHANNELS * NUM_BEAMS + 1);
   localparam int unsigned MASKED_W = 16;
 
+  localparam int unsigned GROUPS = NUM_CHANNELS / 8;
+
+  // TICK COPIES
+  // The tick is registered here from the ingest's next tick, once for the control logic and
+  // once per group of eight channels, so no single flop drives the enables of every lane.
+  // The keep attribute stops synthesis from merging the equal flops.
+  logic tick_q;
+  logic [GROUPS-1:0] group_tick;
   logic tick;
   logic period_end;
 
-  assign tick = tb_i.tick;
-  assign period_end = !tb_i.tick;
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q <= 1'b0;
+    end else begin
+      tick_q <= tick_next_i;
+    end
+  end
+
+  for (genvar g = 0; g < GROUPS; g++) begin : gen_tick
+    logic tick_copy_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tick_copy_q <= 1'b0;
+      end else begin
+        tick_copy_q <= tick_next_i;
+      end
+    end
+
+    assign group_tick[g] = tick_copy_q;
+  end
+
+  assign tick = tick_q;
+  assign period_end = !tick_q;
 
   logic unused_period;
   assign unused_period = ^tb_i.period;
@@ -55,12 +88,22 @@ module lbf_bfsum
   logic [APOD_W-1:0] weight_q[NUM_CHANNELS][NUM_BEAMS];
   logic [NUM_BEAMS-1:0] active_q[NUM_CHANNELS];
 
-  always_ff @(posedge clk_i) begin
-    if (period_end) begin
-      tap_q <= dg_tap_i;
-      weight_q <= ap_weight_i;
-      active_q <= ap_active_i;
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_capture
+    lbf_tap_sel_t channel_tap_q[NUM_BEAMS];
+    logic [APOD_W-1:0] channel_weight_q[NUM_BEAMS];
+    logic [NUM_BEAMS-1:0] channel_active_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!group_tick[c/8]) begin
+        channel_tap_q <= dg_tap_i[c];
+        channel_weight_q <= ap_weight_i[c];
+        channel_active_q <= ap_active_i[c];
+      end
     end
+
+    assign tap_q[c] = channel_tap_q;
+    assign weight_q[c] = channel_weight_q;
+    assign active_q[c] = channel_active_q;
   end
 
   // TAG PIPELINE
@@ -94,15 +137,15 @@ module lbf_bfsum
       lbf_tap_sel_t lane_tap;
       logic [APOD_W-1:0] lane_weight;
 
-      assign lane_tap = tick ? tap_q[c][h] : tap_q[c][h+LANES];
-      assign lane_weight = tick ? weight_q[c][h] : weight_q[c][h+LANES];
+      assign lane_tap = group_tick[c/8] ? tap_q[c][h] : tap_q[c][h+LANES];
+      assign lane_weight = group_tick[c/8] ? weight_q[c][h] : weight_q[c][h+LANES];
 
       lbf_bfsum_lane #(
           .CONTRIB_W(CONTRIB_W)
       ) u_lane (
           .clk_i   (clk_i),
           .rst_ni  (rst_ni),
-          .tick_i  (tick),
+          .tick_i  (group_tick[c/8]),
           .window_i(cb_window_i[c]),
           .tap_i   (lane_tap),
           .miss_i  (cb_miss_i[c]),
@@ -142,7 +185,6 @@ module lbf_bfsum
   // MASKED COUNT
   // Counted per channel, per group of eight channels and per sample, one register each, so
   // the sample's count is ready in the second cycle of period P + 2.
-  localparam int unsigned GROUPS = NUM_CHANNELS / 8;
   localparam int unsigned MAX_GROUPS = MAX_CHANNELS / 8;
   localparam int unsigned GROUP_COUNT_W = CHAN_COUNT_W + 3;
 
@@ -255,6 +297,7 @@ module lbf_bfsum
   `LBF_ASSERT(a_cb_follows_dg, tick |-> cb_valid_i == valid_q[0])
   `LBF_ASSERT(a_cb_tag, cb_valid_i |-> cb_tag_i == tag_q[0])
   `LBF_ASSERT(a_valid_in_tick, bf_valid_o |-> tick)
+  `LBF_ASSERT(a_tick_copy, tick_q == tb_i.tick && group_tick == {GROUPS{tb_i.tick}})
   `LBF_ASSERT(a_status_with_last, fe_status_valid_o |-> bf_valid_o && bf_tag_o.last)
 
   logic offsets_legal;

@@ -65,9 +65,6 @@ module lbf_top
   // SHARED STATE
   lbf_timebase_t tb;
   logic tick_next;
-  logic unused_tick_next;
-
-  assign unused_tick_next = tick_next;
   logic [NUM_SLOTS-1:0] slot_valid;
   lbf_desc_t desc[NUM_SLOTS];
   logic [NUM_CHANNELS-1:0] dead_mask[NUM_SLOTS];
@@ -320,6 +317,7 @@ module lbf_top
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
       .tb_i             (tb),
+      .tick_next_i      (tick_next),
       .cb_valid_i       (cb_valid),
       .cb_tag_i         (cb_tag),
       .cb_window_i      (cb_window),

@@ -10,6 +10,7 @@ module tb_bfsum
   logic clk = 1'b0;
   logic rst_n;
   lbf_timebase_t tb;
+  logic tick_next;
   logic cb_valid;
   lbf_tag_t cb_tag;
   logic signed [SAMPLE_W-1:0] cb_window[NC][WINDOW_LEN];
@@ -37,6 +38,7 @@ module tb_bfsum
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .tb_i             (tb),
+      .tick_next_i      (tick_next),
       .cb_valid_i       (cb_valid),
       .cb_tag_i         (cb_tag),
       .cb_window_i      (cb_window),
@@ -88,6 +90,7 @@ module tb_bfsum
                               input int unsigned live_channel, input int unsigned live_beam);
     @(posedge clk);
     tb.tick   <= 1'b1;
+    tick_next <= 1'b0;
     tb.period <= tb.period + 1'b1;
     dg_valid  <= valid;
     ap_valid  <= valid;
@@ -122,10 +125,11 @@ module tb_bfsum
       end
     end
     @(posedge clk);
-    tb.tick  <= 1'b0;
-    dg_valid <= 1'b0;
-    ap_valid <= 1'b0;
-    cb_valid <= 1'b0;
+    tb.tick   <= 1'b0;
+    tick_next <= 1'b1;  // the next period follows at once
+    dg_valid  <= 1'b0;
+    ap_valid  <= 1'b0;
+    cb_valid  <= 1'b0;
     pending_cb  = valid ? 1 : 0;
     pending_tag = tag;
   endtask
@@ -216,11 +220,13 @@ module tb_bfsum
     trace = $fopen(trace_name, "w");
     rst_n = 1'b0;
     tb = '0;
+    tick_next = 1'b0;
     dg_valid = 1'b0;
     ap_valid = 1'b0;
     cb_valid = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    tick_next <= 1'b1;
     repeat (4) drive_period(1'b0, '0, 0, 0, 0);
 
     for (int line = 0; line < NUM_LINES; line++) begin
