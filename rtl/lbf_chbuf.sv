@@ -7,6 +7,7 @@ module lbf_chbuf
     input logic clk_i,
     input logic rst_ni,
     input lbf_timebase_t tb_i,
+    input logic tick_next_i,
     input logic sample_valid_i,
     input logic [PERIOD_W-1:0] sample_period_i,
     input logic signed [SAMPLE_W-1:0] sample_i[NUM_CHANNELS],
@@ -26,6 +27,20 @@ module lbf_chbuf
   localparam int unsigned NUM_GROUPS = NUM_CHANNELS / GROUP_SIZE;
   localparam int unsigned GROUP_INDEX_W = $clog2(GROUP_SIZE);
 
+  // TICK COPY
+  // The control logic and every group register their own tick from the ingest's next tick.
+  // The keep attribute stops synthesis from merging the equal flops.
+  logic tick_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q <= 1'b0;
+    end else begin
+      tick_q <= tick_next_i;
+    end
+  end
+
   // PHASE AND HISTORY
   // The history counts periods since period 0 and saturates at the buffer depth, so
   // positions from before period 0 are never readable.
@@ -39,8 +54,8 @@ module lbf_chbuf
       started_q <= 1'b0;
       history_q <= '0;
     end else begin
-      phase1_q <= tb_i.tick;
-      if (tb_i.tick) begin
+      phase1_q <= tick_q;
+      if (tick_q) begin
         started_q <= 1'b1;
       end
       if (phase1_q && history_q != (BUF_ADDR_W + 1)'(BUF_DEPTH)) begin
@@ -58,8 +73,8 @@ module lbf_chbuf
   logic [GROUP_SIZE-1:0] restart_pending_q;
   logic [GROUP_SIZE-1:0] restart;
 
-  assign fill_rise = tb_i.tick && dg_fill_i && !fill_q;
-  assign active = tb_i.tick && (dg_valid_i || dg_fill_i);
+  assign fill_rise = tick_q && dg_fill_i && !fill_q;
+  assign active = dg_valid_i || dg_fill_i;
   assign slot_onehot = GROUP_SIZE'(1) << tb_i.period[GROUP_INDEX_W-1:0];
   assign restart = restart_pending_q | {GROUP_SIZE{fill_rise}};
 
@@ -67,7 +82,7 @@ module lbf_chbuf
     if (!rst_ni) begin
       fill_q <= 1'b0;
       restart_pending_q <= '0;
-    end else if (tb_i.tick) begin
+    end else if (tick_q) begin
       fill_q <= dg_fill_i;
       restart_pending_q <= restart & ~slot_onehot;
     end
@@ -82,7 +97,7 @@ module lbf_chbuf
     if (!rst_ni) begin
       base_valid_q <= 1'b0;
       base_tag_q   <= '0;
-    end else if (tb_i.tick) begin
+    end else if (tick_q) begin
       base_valid_q <= dg_valid_i;
       base_tag_q   <= dg_tag_i;
     end
@@ -105,7 +120,7 @@ module lbf_chbuf
     lbf_chbuf_group u_group (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .tick_i           (tb_i.tick),
+        .tick_next_i      (tick_next_i),
         .phase1_i         (phase1_q),
         .gather_i         (gather),
         .period_i         (tb_i.period),
@@ -141,6 +156,7 @@ module lbf_chbuf
   assign cb_tag_o   = cb_tag_q;
 
   // ASSERTIONS
+  `LBF_ASSERT(a_tick_copy, tick_q == tb_i.tick)
   `LBF_ASSERT(a_sample_on_tick, sample_valid_i |-> tb_i.tick)
   `LBF_ASSERT(a_sample_position, sample_valid_i |-> sample_period_i == tb_i.period - 1'b1)
   `LBF_ASSERT(a_sample_every_period, (tb_i.tick && started_q) |-> sample_valid_i)

@@ -6,7 +6,7 @@ module lbf_chbuf_group
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic tick_i,
+    input logic tick_next_i,
     input logic phase1_i,
     input logic gather_i,  // phase-1 cycle with a base to serve
     input logic [PERIOD_W-1:0] period_i,
@@ -14,7 +14,7 @@ module lbf_chbuf_group
     input logic sample_valid_i,
     input logic [BUF_ADDR_W-1:0] sample_position_i,
     input logic signed [SAMPLE_W-1:0] sample_i[GROUP_SIZE],
-    input logic active_i,  // line or fill in this tick cycle
+    input logic active_i,  // line or fill, valid in tick cycles
     input logic [GROUP_SIZE-1:0] restart_i,
     input logic [PERIOD_W-1:0] base_i[GROUP_SIZE],
     output logic signed [SAMPLE_W-1:0] window_o[GROUP_SIZE][WINDOW_LEN],
@@ -31,7 +31,26 @@ module lbf_chbuf_group
   localparam int unsigned HIGH_W = ROW_W - LOW_W;
   localparam int unsigned STAGE_LEN = WINDOW_LEN - 1;
   localparam logic [PERIOD_W-1:0] ROW_LEN = PERIOD_W'(WINDOW_LEN);
-  localparam logic [PERIOD_W-1:0] FETCH_LEAD = PERIOD_W'(2 * WINDOW_LEN);  // base to next row
+  localparam int unsigned NEXT_W = BUF_ADDR_W + 1;
+  localparam logic signed [NEXT_W-1:0] FETCH_LEAD = NEXT_W'(2 * WINDOW_LEN);  // base to next row
+
+  // TICK COPY
+  // Each group registers its own tick from the ingest's next tick, so the ingest's tick flop
+  // does not drive the enables of every group. The keep attribute stops synthesis from
+  // merging the equal flops.
+  logic tick_q;
+  logic tick;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q <= 1'b0;
+    end else begin
+      tick_q <= tick_next_i;
+    end
+  end
+
+  assign tick = tick_q;
 
   // WRITE STAGING
   // Channel i collects positions 8 R + i to 8 R + i + 6 of its row at offsets 0 to 6. The
@@ -77,33 +96,35 @@ module lbf_chbuf_group
 
   // FETCH DECISION
   // Decided in the tick cycle of the channel's slot and applied together with the row one
-  // period later, so the gather never sees a state that its rows do not match yet.
-  logic [PERIOD_W-1:0] next[GROUP_SIZE];
+  // period later, so the gather never sees a state that its rows do not match yet. The next
+  // row is kept modulo 2^NEXT_W and placed next to the base, which it never leaves by more
+  // than a few rows while the base contract holds.
+  logic [NEXT_W-1:0] next[GROUP_SIZE];
   logic [1:0] valid_rows[GROUP_SIZE];
   logic [GROUP_INDEX_W-1:0] slot_index;
   logic [PERIOD_W-1:0] slot_base;
   logic slot_restart;
-  logic [PERIOD_W-1:0] row_start;
-  logic [PERIOD_W-1:0] fetch_next;
+  logic [NEXT_W-1:0] row_start;
+  logic [NEXT_W-1:0] fetch_next;
+  logic signed [NEXT_W-1:0] lead;
   logic [PERIOD_W-1:0] written_age;
-  logic [PERIOD_W-1:0] lead;
   logic fetch;
 
   assign slot_index = period_i[GROUP_INDEX_W-1:0];
   assign slot_base = base_i[slot_index];
   assign slot_restart = restart_i[slot_index];
-  assign row_start = slot_base - PERIOD_W'(LANE_W'(slot_base[LANE_W-1:0] - slot_index));
+  assign row_start = slot_base[NEXT_W-1:0] - NEXT_W'(LANE_W'(slot_base[LANE_W-1:0] - slot_index));
   assign fetch_next = slot_restart ? row_start : next[slot_index];
-  assign written_age = period_i - fetch_next;
-  assign lead = fetch_next - slot_base;
-  assign fetch = active_i && !written_age[PERIOD_W-1] && written_age >= ROW_LEN &&
-      (slot_restart || valid_rows[slot_index] != 2'd3 || lead[PERIOD_W-1] || lead <= FETCH_LEAD);
+  assign lead = signed'(fetch_next - slot_base[NEXT_W-1:0]);
+  assign written_age = period_i - slot_base - {{(PERIOD_W - NEXT_W) {lead[NEXT_W-1]}}, lead};
+  assign fetch = tick && active_i && !written_age[PERIOD_W-1] && written_age >= ROW_LEN &&
+      (slot_restart || valid_rows[slot_index] != 2'd3 || lead <= FETCH_LEAD);
 
   logic pending_q;
   logic pending_fetch_q;
   logic pending_restart_q;
   logic [GROUP_INDEX_W-1:0] pending_index_q;
-  logic [PERIOD_W-1:0] pending_next_q;
+  logic [NEXT_W-1:0] pending_next_q;
   logic [ROW_ADDR_W-1:0] pending_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -114,13 +135,28 @@ module lbf_chbuf_group
       pending_index_q <= '0;
       pending_next_q <= '0;
       pending_row_q <= '0;
-    end else if (tick_i) begin
+    end else if (tick) begin
       pending_q <= active_i;
       pending_fetch_q <= fetch;
       pending_restart_q <= active_i && slot_restart;
       pending_index_q <= slot_index;
-      pending_next_q <= fetch ? fetch_next + ROW_LEN : fetch_next;
+      pending_next_q <= fetch ? fetch_next + NEXT_W'(WINDOW_LEN) : fetch_next;
       pending_row_q <= fetch_next[LANE_W+:ROW_ADDR_W];
+    end
+  end
+
+  // ROW ENTRY
+  // Marks the phase-1 cycle after a fetched row entered its channel's window.
+  logic shifted_q;
+  logic [GROUP_INDEX_W-1:0] shifted_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shifted_q <= 1'b0;
+      shifted_index_q <= '0;
+    end else begin
+      shifted_q <= tick && pending_q && pending_fetch_q;
+      shifted_index_q <= pending_index_q;
     end
   end
 
@@ -167,11 +203,14 @@ module lbf_chbuf_group
   for (genvar i = 0; i < GROUP_SIZE; i++) begin : gen_window
     logic update;
 
-    assign update = tick_i && pending_q && pending_index_q == GROUP_INDEX_W'(i);
+    assign update = tick && pending_q && pending_index_q == GROUP_INDEX_W'(i);
 
-    lbf_chbuf_window u_window (
+    lbf_chbuf_window #(
+        .INDEX(i)
+    ) u_window (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
+        .phase1_i        (phase1_i),
         .gather_i        (gather_i),
         .base_i          (base_i[i]),
         .period_i        (period_i),
@@ -180,6 +219,7 @@ module lbf_chbuf_group
         .update_fetch_i  (update && pending_fetch_q),
         .update_restart_i(update && pending_restart_q),
         .update_next_i   (pending_next_q),
+        .shifted_i       (shifted_q && shifted_index_q == GROUP_INDEX_W'(i)),
         .row_i           (read_row),
         .next_o          (next[i]),
         .rows_o          (valid_rows[i]),
@@ -189,10 +229,10 @@ module lbf_chbuf_group
   end
 
   // ASSERTIONS
-  `LBF_ASSERT(a_write_in_tick, sample_valid_i |-> tick_i)
-  `LBF_ASSERT(a_read_in_phase1, (ram_req && !ram_we) |-> !tick_i)
+  `LBF_ASSERT(a_write_in_tick, sample_valid_i |-> tick)
+  `LBF_ASSERT(a_read_in_phase1, (ram_req && !ram_we) |-> !tick)
   `LBF_ASSERT(a_write_slot_owner, sample_valid_i |-> write_index == slot_index)
   `LBF_ASSERT(a_read_slot_owner, (ram_req && !ram_we) |-> pending_index_q == slot_index)
-  `LBF_ASSERT(a_fetch_aligned, (tick_i && fetch) |-> fetch_next[LANE_W-1:0] == slot_index)
+  `LBF_ASSERT(a_fetch_aligned, fetch |-> fetch_next[LANE_W-1:0] == slot_index)
 
 endmodule

@@ -298,6 +298,7 @@ module lbf_top
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .tb_i           (tb),
+      .tick_next_i    (tick_next),
       .sample_valid_i (sample_valid),
       .sample_period_i(sample_period),
       .sample_i       (sample),

@@ -17,6 +17,7 @@ module tb_chbuf #(
   logic clk = 1'b0;
   logic rst_n;
   lbf_timebase_t tb;
+  logic tick_next;
   logic sample_valid;
   logic [PERIOD_W-1:0] sample_period;
   logic signed [SAMPLE_W-1:0] sample[NUM_CHANNELS];
@@ -37,6 +38,7 @@ module tb_chbuf #(
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .tb_i           (tb),
+      .tick_next_i    (tick_next),
       .sample_valid_i (sample_valid),
       .sample_period_i(sample_period),
       .sample_i       (sample),
@@ -159,6 +161,7 @@ module tb_chbuf #(
   end
 
   assign tb.tick = tick_q;
+  assign tick_next = running ? !tick_q : tick_q;
   assign tb.period = period_q;
   assign sample_valid = tick_q && period_q != 0;
   assign sample_period = period_q - 1'b1;
