@@ -96,13 +96,18 @@ module lbf_chbuf_group
 
   // FETCH DECISION
   // Decided in the tick cycle of the channel's slot and applied together with the row one
-  // period later, so the gather never sees a state that its rows do not match yet. The next
-  // row is kept modulo 2^NEXT_W and placed next to the base, which it never leaves by more
-  // than a few rows while the base contract holds.
+  // period later, so the gather never sees a state that its rows do not match yet.
+  // The next row is kept modulo 2^NEXT_W and placed next to the base. A channel whose next
+  // row has fallen behind the base's row restarts there, because rows before the base are
+  // never read again. The next row then stays within 24 positions of the base and the
+  // modulo arithmetic is exact.
   logic [NEXT_W-1:0] next[GROUP_SIZE];
   logic [1:0] valid_rows[GROUP_SIZE];
   logic [GROUP_INDEX_W-1:0] slot_index;
   logic [PERIOD_W-1:0] slot_base;
+  logic signed [NEXT_W-1:0] restart_lead;  // row start minus base, -7 to 0
+  logic signed [NEXT_W-1:0] next_lead;
+  logic behind;
   logic slot_restart;
   logic [NEXT_W-1:0] row_start;
   logic [NEXT_W-1:0] fetch_next;
@@ -112,10 +117,13 @@ module lbf_chbuf_group
 
   assign slot_index = period_i[GROUP_INDEX_W-1:0];
   assign slot_base = base_i[slot_index];
-  assign slot_restart = restart_i[slot_index];
-  assign row_start = slot_base[NEXT_W-1:0] - NEXT_W'(LANE_W'(slot_base[LANE_W-1:0] - slot_index));
+  assign restart_lead = -signed'(NEXT_W'(LANE_W'(slot_base[LANE_W-1:0] - slot_index)));
+  assign next_lead = signed'(next[slot_index] - slot_base[NEXT_W-1:0]);
+  assign behind = next_lead < restart_lead;
+  assign slot_restart = restart_i[slot_index] || behind;
+  assign row_start = slot_base[NEXT_W-1:0] + restart_lead;
   assign fetch_next = slot_restart ? row_start : next[slot_index];
-  assign lead = signed'(fetch_next - slot_base[NEXT_W-1:0]);
+  assign lead = slot_restart ? restart_lead : next_lead;
   assign written_age = period_i - slot_base - {{(PERIOD_W - NEXT_W) {lead[NEXT_W-1]}}, lead};
   assign fetch = tick && active_i && !written_age[PERIOD_W-1] && written_age >= ROW_LEN &&
       (slot_restart || valid_rows[slot_index] != 2'd3 || lead <= FETCH_LEAD);
