@@ -32,7 +32,7 @@ module lbf_bfsum
 
   localparam int unsigned CONTRIB_W = 20;
   localparam int unsigned TAG_STAGES = FE_LEAD - 1;  // periods P + 1 to P + 7
-  localparam int unsigned SUM_STAGE = 4;  // tag stage of the first registered sums
+  localparam int unsigned SUM_STAGE = 3;  // tag stage of the first registered sums
   localparam int unsigned SUM_DELAY = TAG_STAGES - SUM_STAGE;
   localparam int unsigned COUNT_STAGE = 1;  // tag stage of the sample's masked count
   localparam int unsigned LANES = NUM_BEAMS / 2;
@@ -172,7 +172,7 @@ module lbf_bfsum
   end
 
   // SUM DELAY
-  // The trees finish in period P + 4, so the sums wait three periods to meet the schedule.
+  // The trees finish in period P + 3, so the sums wait four periods to meet the schedule.
   logic [NUM_BEAMS-1:0][SUM_W-1:0] sum_q[SUM_DELAY];
 
   always_ff @(posedge clk_i) begin

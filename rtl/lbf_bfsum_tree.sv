@@ -14,9 +14,9 @@ module lbf_bfsum_tree
   `include "lbf_assert.svh"
 
   localparam int unsigned LEAVES = 128;
-  localparam int unsigned STAGE1_W = TERM_W + 2;
-  localparam int unsigned STAGE2_W = TERM_W + 4;
-  localparam int unsigned STAGE3_W = TERM_W + 6;
+  localparam int unsigned GROUP = 16;  // leaves added in the first cycle
+  localparam int unsigned PARTIALS = LEAVES / GROUP;
+  localparam int unsigned PARTIAL_W = TERM_W + 4;
   localparam int unsigned TOTAL_W = TERM_W + 7;
   localparam int unsigned OUT_SHIFT = 3;
 
@@ -35,37 +35,22 @@ module lbf_bfsum_tree
     end
   end
 
-  // LEVELS 1 AND 2
-  logic signed [STAGE1_W-1:0] stage1_q[LEAVES/4];
+  // LEVELS 1 TO 4
+  logic signed [PARTIAL_W-1:0] partial  [PARTIALS];
+  logic signed [PARTIAL_W-1:0] partial_q[PARTIALS];
 
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < LEAVES / 4; i++) begin
-      stage1_q[i] <= STAGE1_W'(leaf[4*i]) + STAGE1_W'(leaf[4*i+1]) + STAGE1_W'(leaf[4*i+2]) +
-          STAGE1_W'(leaf[4*i+3]);
+  always_comb begin
+    for (int i = 0; i < PARTIALS; i++) begin
+      partial[i] = '0;
+      for (int j = 0; j < GROUP; j++) partial[i] += PARTIAL_W'(leaf[GROUP*i+j]);
     end
   end
 
-  // LEVELS 3 AND 4
-  logic signed [STAGE2_W-1:0] stage2_q[LEAVES/16];
-
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < LEAVES / 16; i++) begin
-      stage2_q[i] <= STAGE2_W'(stage1_q[4*i]) + STAGE2_W'(stage1_q[4*i+1]) +
-          STAGE2_W'(stage1_q[4*i+2]) + STAGE2_W'(stage1_q[4*i+3]);
-    end
+    partial_q <= partial;
   end
 
-  // LEVELS 5 AND 6
-  logic signed [STAGE3_W-1:0] stage3_q[LEAVES/64];
-
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < LEAVES / 64; i++) begin
-      stage3_q[i] <= STAGE3_W'(stage2_q[4*i]) + STAGE3_W'(stage2_q[4*i+1]) +
-          STAGE3_W'(stage2_q[4*i+2]) + STAGE3_W'(stage2_q[4*i+3]);
-    end
-  end
-
-  // LEVEL 7, ROUNDING AND SATURATION
+  // LEVELS 5 TO 7, ROUNDING AND SATURATION
   localparam logic signed [TOTAL_W-1:0] SUM_MAX = TOTAL_W'((1 << (SUM_W - 1)) - 1);
   localparam logic signed [TOTAL_W-1:0] SUM_MIN = -TOTAL_W'(1 << (SUM_W - 1));
 
@@ -73,8 +58,9 @@ module lbf_bfsum_tree
   logic signed [TOTAL_W-1:0] rounded;
 
   always_comb begin
-    total   = TOTAL_W'(stage3_q[0]) + TOTAL_W'(stage3_q[1]);
-    rounded = (total + TOTAL_W'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT;
+    total = TOTAL_W'(1 << (OUT_SHIFT - 1));
+    for (int i = 0; i < PARTIALS; i++) total += TOTAL_W'(partial_q[i]);
+    rounded = total >>> OUT_SHIFT;
   end
 
   always_ff @(posedge clk_i) begin

@@ -17,6 +17,12 @@ Ports
    * - Port
      - Dir
      - Description
+   * - ``tb_i``
+     - in
+     - time base from the ingest
+   * - ``tick_next_i``
+     - in
+     - the ingest's next tick, the value ``tb_i.tick`` takes in the next cycle
    * - ``cb_valid_i``, ``cb_tag_i``, ``cb_window_i[c][j]``, ``cb_miss_i[c]``
      - in
      - channel buffer window of sample n, one period after the delay generator
@@ -212,6 +218,46 @@ whose products are added with the rounding constant of step 2 in one cycle, and 
 at 128 channels, each used twice per period. The contributions of each beam are held for
 two cycles in front of that beam's tree. Each tree adds two levels per cycle, and the
 four sums are registered together and delayed to period P + FE_LEAD.
+
+The unit registers the tick from ``tick_next_i`` once for its control logic and once per
+group of eight channels. Each copy drives the input capture, the beam select and the
+contribution registers of its eight channels only, instead of one flop driving every
+lane. The copies carry the ``keep`` attribute so that synthesis does not merge the equal
+flops, and an assertion checks that each copy equals ``tb_i.tick``.
+
+Flops
+-----
+
+At 128 channels the unit holds about 36,500 flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Bits
+     - Flops
+     - Reason
+   * - input capture
+     - 25 per channel-beam (tap 8, weight 16, aperture flag 1)
+     - 12,800
+     - the delay generator and aperture move on to the next sample while the window of
+       this one arrives
+   * - lanes
+     - 73 per lane (interpolation 16, weight 16, mute 1, two contributions of 20)
+     - 18,688
+     - one register between the tap and weight multipliers, and each contribution held
+       for the two cycles its tree reads it
+   * - trees
+     - 972 per tree
+     - 3,888
+     - two adder levels per cycle, then rounding and saturation
+   * - masked count, sum delay, tags, outputs, tick copies
+     -
+     - about 1,100
+     -
+
+The input capture and the contribution registers follow from the schedule, not from
+timing. The tree and lane stages are pipeline registers for timing.
 
 Invariant
 ---------

@@ -19,6 +19,9 @@ Ports
    * - ``tb_i``
      - in
      - time base from the ingest
+   * - ``tick_next_i``
+     - in
+     - the ingest's next tick, the value ``tb_i.tick`` takes in the next cycle
    * - ``sample_valid_i``, ``sample_period_i``, ``sample_i[c]``
      - in
      - ingest stream, the sample of position ``sample_period_i`` for every channel
@@ -81,15 +84,23 @@ rows cover the positions ``next`` - 8 x rows to ``next`` - 1. In the channel's s
 period T (T mod 8 = i), with base b on ``dg_base_i`` and either ``dg_valid_i`` or
 ``dg_fill_i`` high in the tick cycle:
 
-#. In the channel's first slot after ``dg_fill_i`` rises (high in a tick cycle after a
-   tick cycle with it low), the window restarts: ``next`` becomes the first position of
-   the channel's row that contains b, and no row is valid.
+#. The window restarts in the channel's first slot after ``dg_fill_i`` rises (high in a
+   tick cycle after a tick cycle with it low), and in any slot where ``next`` lies before
+   the first position of the channel's row that contains b. ``next`` becomes that first
+   position, and no row is valid. The second case drops only rows before b, which no
+   later window reads because b never decreases within a line.
 #. The row at ``next`` is read when it has been written (``next`` <= T - 8) and either
    fewer than three rows are valid or b >= ``next`` - 16.
 #. A read row enters as W2 at the end of the tick cycle of period T + 1. The oldest row is
    dropped, ``next`` advances by 8 and the count of valid rows grows up to 3.
 
 In periods with neither ``dg_valid_i`` nor ``dg_fill_i`` the window is left alone.
+
+``next`` is always congruent to i mod 8, so only its row bits are kept, and it is held
+modulo 2^11. After the decision of every slot, ``next`` lies between b - 7 and b + 24,
+and b moves at most 8 positions between slots, so every difference the unit forms
+between ``next``, b and the rows stays far inside plus or minus 1,024 and the modulo
+arithmetic gives the same result as full positions.
 
 Window output
 -------------
@@ -111,8 +122,15 @@ T + 1:
    * - ``cb_miss_o[c]``
      - the window was not read
 
-All four hold for both cycles of period T + 1. The window is built from the rows and the
-base in the phase-1 cycle of period T.
+All four hold for both cycles of period T + 1. In the phase-1 cycle of period T the unit
+keeps only the offset of b from the oldest row (5 bits) and whether the window is read.
+The eight samples are selected from the three rows in both cycles of period T + 1, so the
+window has no register of its own. A row fetched in the channel's slot T enters at the end
+of the tick cycle of period T + 1, and the selection in the phase-1 cycle then starts one
+row earlier. The fetch rule never drops a row that this window uses.
+
+In a period T + 1 whose period T had no base (``dg_valid_i`` low), ``cb_miss_o[c]`` is
+high and the samples are zero.
 
 Readable positions
 ------------------
@@ -151,6 +169,45 @@ Why the bounds hold
   such row has f >= T - 1,031, so it was still intact when it was fetched.
 * Rate. A base advances at most 8 positions between two slots of its channel, and one
   fetched row per slot moves the window by 8, so the window never falls behind.
+
+Tick copies
+-----------
+
+The control logic and every SRAM group register the tick from ``tick_next_i``, so each
+copy equals ``tb_i.tick`` in every cycle and the ingest's tick flop drives only these
+copies. The copies carry the ``keep`` attribute so that synthesis does not merge the equal
+flops back into one driver of every group. An assertion checks that each copy equals
+``tb_i.tick``.
+
+Flops
+-----
+
+At 128 channels the unit has these flops per channel:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Bits
+   * - staging register, seven samples
+     - 84
+   * - rows W0 to W2
+     - 288
+   * - row bits of ``next``
+     - 8
+   * - valid rows
+     - 2
+   * - window offset and read flag
+     - 6
+   * - total
+     - 388
+
+The staging register and the three rows alone are 372 bits, 47,616 flops at 128
+channels, which is the window and staging budget of the architecture. The 16 further bits
+per channel locate the rows and select the window, and each group adds about 30 bits of
+fetch and tick state, so we expect about 50,200 flops in all, some 5% over the budget.
+Fewer rows would not keep the window full, because a base can advance 8 positions
+between two slots of its channel.
 
 Reset
 -----
