@@ -216,8 +216,10 @@ beam h + 2 in the second cycle of period P + 1. A lane has four 12 x 16 tap mult
 whose products are added with the rounding constant of step 2 in one cycle, and one
 16 x 16 weight multiplier one cycle later. That makes 1,024 tap and 256 weight multipliers
 at 128 channels, each used twice per period. The contributions of each beam are held for
-two cycles in front of that beam's tree. Each tree adds two levels per cycle, and the
-four sums are registered together and delayed to period P + FE_LEAD.
+two cycles in front of that beam's tree. Each tree adds groups of sixteen contributions
+in its first cycle and the eight partial sums, the rounding and the saturation in its
+second. The four sums are registered together in period P + 3 and delayed to period
+P + FE_LEAD.
 
 The unit registers the tick from ``tick_next_i`` once for its control logic and once per
 group of eight channels. Each copy drives the input capture, the beam select and the
@@ -228,7 +230,7 @@ flops, and an assertion checks that each copy equals ``tb_i.tick``.
 Flops
 -----
 
-At 128 channels the unit holds about 36,500 flops:
+At 128 channels the unit holds about 33,600 flops:
 
 .. list-table::
    :header-rows: 1
@@ -248,16 +250,19 @@ At 128 channels the unit holds about 36,500 flops:
      - one register between the tap and weight multipliers, and each contribution held
        for the two cycles its tree reads it
    * - trees
-     - 972 per tree
-     - 3,888
-     - two adder levels per cycle, then rounding and saturation
+     - 216 per tree (eight partial sums of 24 bits, the sum)
+     - 864
+     - sixteen contributions per partial sum in the first cycle, the rest in the second
    * - masked count, sum delay, tags, outputs, tick copies
      -
-     - about 1,100
-     -
+     - about 1,250
+     - the sum delay is four periods of 96 bits
 
 The input capture and the contribution registers follow from the schedule, not from
-timing. The tree and lane stages are pipeline registers for timing.
+timing. The register between the tap and weight multipliers and the partial sums of the
+trees are there for timing. A tree synthesized alone with the scripts of ``make synth``
+keeps 8.1 ns of setup slack at the slow corner between its two stages, so the trees need
+no more than these two.
 
 Invariant
 ---------
