@@ -230,7 +230,7 @@ flops, and an assertion checks that each copy equals ``tb_i.tick``.
 Flops
 -----
 
-At 128 channels the unit holds about 33,600 flops:
+At 128 channels the unit holds about 33,500 flops:
 
 .. list-table::
    :header-rows: 1
@@ -255,7 +255,7 @@ At 128 channels the unit holds about 33,600 flops:
      - sixteen contributions per partial sum in the first cycle, the rest in the second
    * - masked count, sum delay, tags, outputs, tick copies
      -
-     - about 1,250
+     - about 1,200
      - the sum delay is four periods of 96 bits
 
 The input capture and the contribution registers follow from the schedule, not from
