@@ -230,7 +230,8 @@ flops, and an assertion checks that each copy equals ``tb_i.tick``.
 Flops
 -----
 
-At 128 channels the unit holds about 33,500 flops:
+At 128 channels the unit holds about 33,500 flops, counted from the RTL (the 128-channel
+synthesis run has not been repeated since the trees were shortened):
 
 .. list-table::
    :header-rows: 1

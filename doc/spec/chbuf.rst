@@ -210,6 +210,16 @@ fetch and tick state. The 128-channel synthesis run of ``make synth`` counts 50,
 Fewer rows would not keep the window full, because a base can advance 8 positions
 between two slots of its channel.
 
+Timing
+------
+
+The 128-channel synthesis run of ``make synth`` at the slow corner has 4.579 ns of slack
+between flops and 7.401 ns to the outputs. It still fails from the input ``tb_i.period``
+by 3.997 ns, on 144 endpoints: the slot index from the period bits selects the slot's base
+and feeds the fetch decision into the pending registers of every group, after the input
+budget of 30% of the period. This path is open. The fix we intend is a registered copy of
+the period per group, loaded one cycle ahead like the tick copies.
+
 Reset
 -----
 
