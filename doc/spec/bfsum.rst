@@ -17,6 +17,12 @@ Ports
    * - Port
      - Dir
      - Description
+   * - ``tb_i``
+     - in
+     - time base from the ingest
+   * - ``tick_next_i``
+     - in
+     - the ingest's next tick, the value ``tb_i.tick`` takes in the next cycle
    * - ``cb_valid_i``, ``cb_tag_i``, ``cb_window_i[c][j]``, ``cb_miss_i[c]``
      - in
      - channel buffer window of sample n, one period after the delay generator
@@ -210,8 +216,54 @@ beam h + 2 in the second cycle of period P + 1. A lane has four 12 x 16 tap mult
 whose products are added with the rounding constant of step 2 in one cycle, and one
 16 x 16 weight multiplier one cycle later. That makes 1,024 tap and 256 weight multipliers
 at 128 channels, each used twice per period. The contributions of each beam are held for
-two cycles in front of that beam's tree. Each tree adds two levels per cycle, and the
-four sums are registered together and delayed to period P + FE_LEAD.
+two cycles in front of that beam's tree. Each tree adds groups of sixteen contributions
+in its first cycle and the eight partial sums, the rounding and the saturation in its
+second. The four sums are registered together in period P + 3 and delayed to period
+P + FE_LEAD.
+
+The unit registers the tick from ``tick_next_i`` once for its control logic and once per
+group of eight channels. Each copy drives the input capture, the beam select and the
+contribution registers of its eight channels only, instead of one flop driving every
+lane. The copies carry the ``keep`` attribute so that synthesis does not merge the equal
+flops, and an assertion checks that each copy equals ``tb_i.tick``.
+
+Flops
+-----
+
+At 128 channels the unit holds about 33,500 flops, counted from the RTL (the 128-channel
+synthesis run has not been repeated since the trees were shortened):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Bits
+     - Flops
+     - Reason
+   * - input capture
+     - 25 per channel-beam (tap 8, weight 16, aperture flag 1)
+     - 12,800
+     - the delay generator and aperture move on to the next sample while the window of
+       this one arrives
+   * - lanes
+     - 73 per lane (interpolation 16, weight 16, mute 1, two contributions of 20)
+     - 18,688
+     - one register between the tap and weight multipliers, and each contribution held
+       for the two cycles its tree reads it
+   * - trees
+     - 216 per tree (eight partial sums of 24 bits, the sum)
+     - 864
+     - sixteen contributions per partial sum in the first cycle, the rest in the second
+   * - masked count, sum delay, tags, outputs, tick copies
+     -
+     - about 1,200
+     - the sum delay is four periods of 96 bits
+
+The input capture and the contribution registers follow from the schedule, not from
+timing. The register between the tap and weight multipliers and the partial sums of the
+trees are there for timing. A tree synthesized alone with the scripts of ``make synth``
+keeps 8.1 ns of setup slack at the slow corner between its two stages, so the trees need
+no more than these two.
 
 Invariant
 ---------
