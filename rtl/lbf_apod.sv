@@ -8,6 +8,7 @@ module lbf_apod
     input logic clk_i,
     input logic rst_ni,
     input lbf_timebase_t tb_i,
+    input logic tick_next_i,
     input logic [NUM_SLOTS-1:0] slot_valid_i,
     input lbf_desc_t desc_i[NUM_SLOTS],
     input logic [NUM_CHANNELS-1:0] dead_mask_i[NUM_SLOTS],
@@ -104,6 +105,7 @@ module lbf_apod
   // SCHEDULE
   // Flags are decided a cycle ahead so that the fan-out to the datapaths starts at
   // flip-flops. A tick cycle is followed by the second cycle of the same period.
+  logic tick_q;
   logic tick;
   logic [PERIOD_W-1:0] ahead;  // offset of the coming cycle
   logic [PERIOD_W-1:0] ahead_next;
@@ -112,7 +114,14 @@ module lbf_apod
   logic present_q;
   logic step_q;
 
-  assign tick = tb_i.tick;
+  // The schedule, every datapath pair and every lookup unit take the tick from their own
+  // copies, loaded from the D input of the time base's tick.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tick_q <= 1'b0;
+    else tick_q <= tick_next_i;
+  end
+
+  assign tick = tick_q;
 
   always_comb begin
     ahead = tick ? offset : offset_next;
@@ -260,7 +269,7 @@ module lbf_apod
       lbf_apod_pair u_pair (
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
-          .tick_i      (tick),
+          .tick_next_i (tick_next_i),
           .step_i      (step_q),
           .width_i     (width),
           .slope_i     (slope_q),
@@ -285,8 +294,7 @@ module lbf_apod
     lbf_apod_lookup u_lookup (
         .clk_i                 (clk_i),
         .rst_ni                (rst_ni),
-        .read_first_i          (tick),
-        .read_second_i         (!tick),
+        .tick_next_i           (tick_next_i),
         .clear_i               (clear_q),
         .read_phase_i          (read_phase_q),
         .refresh_first_i       (refresh_first_q),
@@ -323,6 +331,7 @@ module lbf_apod
   end
 
   // ASSERTIONS
+  `LBF_ASSERT(a_tick_copy, tick_q == tb_i.tick)
   `LBF_ASSERT(a_valid_in_tick, ap_valid_o |-> tick)
   `LBF_ASSERT(a_one_waiting, admit_valid_i && !line_end |-> !(cur_valid_q && next_valid_q))
   `LBF_ASSERT(a_slot_valid, cur_valid_q |-> slot_valid_i[cur_slot_q])

@@ -5,8 +5,7 @@ module lbf_apod_lookup
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic read_first_i,
-    input logic read_second_i,
+    input logic tick_next_i,  // D input of the time base's tick
     input logic clear_i,
     input logic [AP_PHASE_W-1:0] read_phase_i,
     input logic [AP_PHASES-1:0] refresh_first_i,
@@ -24,6 +23,21 @@ module lbf_apod_lookup
 
   localparam logic [APOD_INDEX_W-1:0] EDGE_ENTRY = APOD_INDEX_W'(APOD_TABLE_LEN - 1);
 
+  // LOCAL TICK
+  // The first beam is read in the tick cycle and the second in the other cycle. Every lookup
+  // unit keeps its own copy of the tick, so that no flop drives all of them.
+  logic tick_q;
+  logic read_first;
+  logic read_second;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tick_q <= 1'b0;
+    else tick_q <= tick_next_i;
+  end
+
+  assign read_first  = tick_q;
+  assign read_second = !tick_q;
+
   // READ PORT
   logic [AP_INDEX_W-1:0] index;
   logic [APOD_W-1:0] read;
@@ -40,8 +54,8 @@ module lbf_apod_lookup
   logic [APOD_W-1:0] first_input;
   logic [APOD_W-1:0] second_input;
 
-  assign first_input  = read_first_i && !index[APOD_INDEX_W] ? read : edge_weight;
-  assign second_input = read_second_i && !index[APOD_INDEX_W] ? read : edge_weight;
+  assign first_input  = read_first && !index[APOD_INDEX_W] ? read : edge_weight;
+  assign second_input = read_second && !index[APOD_INDEX_W] ? read : edge_weight;
 
   // WEIGHT REGISTERS
   // All registers are cleared once before a line's first reads, and a refresh loads only an
@@ -56,7 +70,7 @@ module lbf_apod_lookup
 
   for (genvar j = 0; j < AP_PHASES; j++) begin : gen_pair
     always_comb begin
-      enter_first[j]  = read_second_i && next_flag_i[j] && !flag_i[j][0];
+      enter_first[j]  = read_second && next_flag_i[j] && !flag_i[j][0];
       enter_second[j] = enter_second_allowed_i[j] && hold_flag_i[j] && !flag_i[j][1];
       load_first[j]   = refresh_first_i[j] && flag_i[j][0] || enter_first[j];
       load_second[j]  = refresh_second_i[j] && hold_flag_i[j] || enter_second[j];
@@ -73,10 +87,9 @@ module lbf_apod_lookup
   end
 
   // ASSERTIONS
-  `LBF_ASSERT(a_first_refresh_in_tick, |refresh_first_i |-> read_first_i)
-  `LBF_ASSERT(a_second_refresh_in_second_cycle, |refresh_second_i |-> read_second_i)
+  `LBF_ASSERT(a_first_refresh_in_tick, |refresh_first_i |-> read_first)
+  `LBF_ASSERT(a_second_refresh_in_second_cycle, |refresh_second_i |-> read_second)
   `LBF_ASSERT(a_one_refresh_per_cycle, $onehot0({refresh_first_i, refresh_second_i}))
-  `LBF_ASSERT(a_one_read_per_cycle, read_first_i != read_second_i)
   `LBF_ASSERT(a_no_load_in_clear, clear_i |-> !(|{load_first, load_second}))
 
 endmodule

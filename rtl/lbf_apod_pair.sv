@@ -5,7 +5,7 @@ module lbf_apod_pair
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic tick_i,
+    input logic tick_next_i,  // D input of the time base's tick
     input logic step_i,
     input logic [AP_RES_W-1:0] width_i,
     input logic [AP_SLOPE_W-1:0] slope_i,
@@ -23,6 +23,15 @@ module lbf_apod_pair
 
   localparam int unsigned CALC_W = AP_RES_W + 3;
 
+  // LOCAL TICK
+  // Every datapath pair keeps its own copy of the tick, so that no flop drives all of them.
+  logic tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tick_q <= 1'b0;
+    else tick_q <= tick_next_i;
+  end
+
   // STATE
   lbf_ap_state_t state_q[2];
 
@@ -37,7 +46,7 @@ module lbf_apod_pair
   logic signed [CALC_W-1:0] drop_two;
   logic stay_outside;
 
-  assign current = state_q[!tick_i];
+  assign current = state_q[!tick_q];
 
   always_comb begin
     at_edge = current.index == AP_EDGE;
@@ -66,7 +75,7 @@ module lbf_apod_pair
 
   always_ff @(posedge clk_i) begin
     if (load_i) state_q <= load_state_i;
-    else if (step_i) state_q[!tick_i] <= next;
+    else if (step_i) state_q[!tick_q] <= next;
   end
 
   // The lookup reads the beam that steps in this cycle, before its step.
@@ -81,8 +90,8 @@ module lbf_apod_pair
   logic [AP_RES_W-1:0] looked_residual;
   logic in_aperture;
 
-  assign looked_index = state_q[tick_i].index;
-  assign looked_residual = state_q[tick_i].residual;
+  assign looked_index = state_q[tick_q].index;
+  assign looked_residual = state_q[tick_q].residual;
 
   always_comb begin
     in_aperture = !(looked_index == AP_EDGE && looked_residual != '0);
@@ -90,7 +99,7 @@ module lbf_apod_pair
   end
 
   always_ff @(posedge clk_i) begin
-    if (tick_i) begin
+    if (tick_q) begin
       hold_flag_o <= next_flag_o;
       flag_o[1]   <= hold_flag_o;
     end else begin

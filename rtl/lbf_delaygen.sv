@@ -8,6 +8,7 @@ module lbf_delaygen
     input logic clk_i,
     input logic rst_ni,
     input lbf_timebase_t tb_i,
+    input logic tick_next_i,
     input logic [NUM_SLOTS-1:0] slot_valid_i,
     input lbf_desc_t desc_i[NUM_SLOTS],
     input logic admit_valid_i,
@@ -26,6 +27,16 @@ module lbf_delaygen
 
   localparam int unsigned NUM_PATHS = 2 * NUM_CHANNELS;
   localparam int unsigned PATH_W = $clog2(NUM_PATHS);
+
+  // LOCAL TICK
+  // The control logic and every tracker take the tick from their own copies, loaded from
+  // the D input of the time base's tick, so that the tick port drives only a few flops.
+  logic tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tick_q <= 1'b0;
+    else tick_q <= tick_next_i;
+  end
 
   // WAITING LINE
   logic pending_q;
@@ -50,7 +61,7 @@ module lbf_delaygen
   // Start in the second cycle of the period before, so the line counter holds -INIT_LEAD
   // for the whole start period.
   logic active_q;
-  assign start = pending_q && !active_q && !tb_i.tick && until_start[PERIOD_W-1];
+  assign start = pending_q && !active_q && !tick_q && until_start[PERIOD_W-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -91,7 +102,7 @@ module lbf_delaygen
   assign fill_next = active_q && rel_next >= -REL_W'(WINDOW_FILL) && rel_next < 0;
   assign valid_next = active_q && rel_next >= 0 && rel_next < signed'(REL_W'(samples_q));
   assign index_next = valid_next ? INDEX_W'(rel_next) : '0;
-  assign finish = !tb_i.tick && valid_next && rel_next == signed'(REL_W'(samples_q - 1'b1));
+  assign finish = !tick_q && valid_next && rel_next == signed'(REL_W'(samples_q - 1'b1));
   assign step = active_q && rel_q >= -1 && rel_q <= signed'(REL_W'(samples_q)) - 3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -108,7 +119,7 @@ module lbf_delaygen
         rel_q <= -REL_W'(INIT_LEAD);
       end else if (finish) begin
         active_q <= 1'b0;
-      end else if (active_q && !tb_i.tick) begin
+      end else if (active_q && !tick_q) begin
         rel_q <= rel_next;
       end
     end
@@ -135,11 +146,11 @@ module lbf_delaygen
   logic signed [DELAY_W-1:0] next_delay_term_q;
 
   always_ff @(posedge clk_i) begin
-    if (active_q && !tb_i.tick) begin
+    if (active_q && !tick_q) begin
       depth_term_q <= ((RES_W'(depth_q) + RES_W'(rel_q) + RES_W'(2)) << 11) + RES_W'(1024);
       delay_term_q <= offset0_q + (DELAY_W'(rel_q + 2) <<< 3);
     end
-    if (active_q && tb_i.tick) begin
+    if (active_q && tick_q) begin
       next_delay_term_q <= offset0_q + (DELAY_W'(rel_q + 2) <<< 3);
     end
   end
@@ -188,7 +199,7 @@ module lbf_delaygen
     lbf_dg_tracker u_tracker (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .tick_i           (tb_i.tick),
+        .tick_next_i      (tick_next_i),
         .step_i           (step),
         .depth_term_i     (depth_term_q),
         .delay_term_i     (delay_term_q),
@@ -231,7 +242,7 @@ module lbf_delaygen
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) fault_pending_q <= 1'b0;
-    else if (tb_i.tick) fault_pending_q <= fault_pending_q || any_new_fault;
+    else if (tick_q) fault_pending_q <= fault_pending_q || any_new_fault;
     else fault_pending_q <= any_new_fault;
   end
 
@@ -244,7 +255,17 @@ module lbf_delaygen
   logic [PERIOD_W-1:0] base_q[NUM_CHANNELS];
   lbf_tap_sel_t tap_q[NUM_CHANNELS][NUM_BEAMS];
 
-  assign load = !tb_i.tick && (fill_next || valid_next);
+  // The bases and taps load in the second cycle of a period. The line state that decides
+  // it is stable from the tick cycle on, so the enable of the output registers (8,192
+  // flops at 128 channels) is registered there.
+  logic load_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) load_q <= 1'b0;
+    else load_q <= tick_q && (fill_next || valid_next);
+  end
+
+  assign load = !tick_q && (fill_next || valid_next);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,7 +273,7 @@ module lbf_delaygen
       valid_q <= 1'b0;
       trk_fault_q <= 1'b0;
       tag_q <= '0;
-    end else if (tb_i.tick) begin
+    end else if (tick_q) begin
       fill_q  <= 1'b0;
       valid_q <= 1'b0;
     end else begin
@@ -271,7 +292,7 @@ module lbf_delaygen
   end
 
   always_ff @(posedge clk_i) begin
-    if (load) begin
+    if (load_q) begin
       base_q <= base;
       tap_q  <= tap;
     end
@@ -285,14 +306,16 @@ module lbf_delaygen
   assign dg_trk_fault_o = trk_fault_q;
 
   // ASSERTIONS
-  `LBF_ASSERT(a_valid_tick, dg_valid_o |-> tb_i.tick)
-  `LBF_ASSERT(a_fill_tick, dg_fill_o |-> tb_i.tick)
+  `LBF_ASSERT(a_tick_copy, tick_q == tb_i.tick)
+  `LBF_ASSERT(a_load_ahead, load_q == load)
+  `LBF_ASSERT(a_valid_tick, dg_valid_o |-> tick_q)
+  `LBF_ASSERT(a_fill_tick, dg_fill_o |-> tick_q)
   `LBF_ASSERT(a_fill_or_valid, !(dg_fill_o && dg_valid_o))
   `LBF_ASSERT(a_one_waiting, admit_valid_i |-> !pending_q)
-  `LBF_ASSERT(a_start_free, pending_q && !tb_i.tick && until_start == '1 |-> !active_q)
+  `LBF_ASSERT(a_start_free, pending_q && !tick_q && until_start == '1 |-> !active_q)
   `LBF_ASSERT(a_slot_held, active_q |-> slot_valid_i[slot_q])
   `LBF_ASSERT(a_init_before_fill,
-              !tb_i.tick && active_q && rel_next == -REL_W'(WINDOW_FILL) |-> !init_busy)
+              !tick_q && active_q && rel_next == -REL_W'(WINDOW_FILL) |-> !init_busy)
   `LBF_ASSERT(a_init_in_gap, init_start_q |-> rel_q == -REL_W'(INIT_LEAD))
   `LBF_ASSERT_KNOWN(a_valid_known, dg_valid_o)
   `LBF_ASSERT_KNOWN(a_fill_known, dg_fill_o)
@@ -303,7 +326,7 @@ module lbf_delaygen
   logic signed [TAP_POS_W-1:0] last_position_q[NUM_CHANNELS][NUM_BEAMS];
 
   always_ff @(posedge clk_i) begin
-    if (!tb_i.tick && valid_next) begin
+    if (!tick_q && valid_next) begin
       last_base_q <= base;
       last_position_q <= position;
     end
@@ -311,10 +334,10 @@ module lbf_delaygen
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_advance
     `LBF_ASSERT(a_base_advance,
-                !tb_i.tick && valid_next && index_next != 0 |-> base[c] - last_base_q[c] <= 1)
+                !tick_q && valid_next && index_next != 0 |-> base[c] - last_base_q[c] <= 1)
     for (genvar b = 0; b < NUM_BEAMS; b++) begin : gen_beam
       `LBF_ASSERT(a_position_advance,
-                  !tb_i.tick && valid_next && index_next != 0 |->
+                  !tick_q && valid_next && index_next != 0 |->
                   position[c][b] - last_position_q[c][b] inside {0, 1})
     end
   end

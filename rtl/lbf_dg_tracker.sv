@@ -5,7 +5,7 @@ module lbf_dg_tracker
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic tick_i,
+    input logic tick_next_i,  // D input of the time base's tick
     input logic step_i,
     input logic [RES_W-1:0] depth_term_i,
     input logic signed [DELAY_W-1:0] delay_term_i,  // T + 8 R of the sample stepped from
@@ -25,6 +25,16 @@ module lbf_dg_tracker
 
   lbf_dg_state_t state_q[2];
 
+  // LOCAL TICK
+  // Every tracker keeps its own copy of the tick, so that no flop drives all of them. The
+  // copy also names the beam in stage 2, which is the first beam in the second cycle.
+  logic tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tick_q <= 1'b0;
+    else tick_q <= tick_next_i;
+  end
+
   // STAGE 1: PREDICTION AND DISTANCE TO IT
   lbf_dg_state_t current;
   logic signed [PRED_W-1:0] root;  // Q
@@ -36,7 +46,10 @@ module lbf_dg_tracker
   logic signed [RES_W-1:0] part_low;
   logic [RES_W-1:0] distance;
 
-  assign current = state_q[!tick_i];
+  assign current = state_q[!tick_q];
+
+  logic unused_fault;
+  assign unused_fault = current.fault;
 
   // The step v is split as 4 a + b with a in -2..2 and b in -2..1, so 16 v (2 Q + v) is
   // two selected multiples of the span and the whole distance is one multi-operand sum.
@@ -67,11 +80,8 @@ module lbf_dg_tracker
   end
 
   logic s1_valid_q;
-  logic s1_beam_q;
   logic signed [RES_W-1:0] s1_distance_q;
   logic signed [PRED_W-1:0] s1_predicted_q;
-  logic signed [STEP_W-1:0] s1_step_q;
-  logic s1_fault_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) s1_valid_q <= 1'b0;
@@ -79,14 +89,21 @@ module lbf_dg_tracker
   end
 
   always_ff @(posedge clk_i) begin
-    s1_beam_q <= !tick_i;
     s1_distance_q <= distance;
     s1_predicted_q <= predicted;
-    s1_step_q <= current.step;
-    s1_fault_q <= current.fault;
   end
 
   // STAGE 2: CANDIDATE SELECT
+  // The beam of stage 2 is written only at the end of this stage, so its step, fault and
+  // projection are read from its state rather than staged.
+  logic signed [STEP_W-1:0] held_step;
+  logic held_fault;
+  logic [RES_W-1:0] held_projection;
+
+  assign held_step = state_q[tick_q].step;
+  assign held_fault = state_q[tick_q].fault;
+  assign held_projection = state_q[tick_q].projection;
+
   logic signed [CMP_W-1:0] wide;
   logic signed [CMP_W-1:0] times16;
   logic signed [CMP_W-1:0] times32;
@@ -122,8 +139,8 @@ module lbf_dg_tracker
     residual[3] = s1_distance_q - RES_W'(times32) - RES_W'(16);
     residual[4] = s1_distance_q - RES_W'(times64) - RES_W'(64);
 
-    low = (s1_step_q < -6) ? 4'(-STEP_MAX - s1_step_q) : -4'sd2;
-    high = (s1_step_q > 6) ? 4'(STEP_MAX - s1_step_q) : 4'sd2;
+    low = (held_step < -6) ? 4'(-STEP_MAX - held_step) : -4'sd2;
+    high = (held_step > 6) ? 4'(STEP_MAX - held_step) : 4'sd2;
     pick = 4'(above[1]) + 4'(above[2]) + 4'(above[3]) + 4'(above[4]) - 4'sd2;
     miss = !above[low+2] || above[high+3];
     if (pick < low) choice = low;
@@ -131,10 +148,10 @@ module lbf_dg_tracker
     else choice = pick;
 
     next.delay = next_delay_term_i + DELAY_W'(s1_predicted_q) + DELAY_W'(choice);
-    next.step = s1_step_q + STEP_W'(choice);
+    next.step = held_step + STEP_W'(choice);
     next.residual = residual[choice+2];
-    next.projection = state_q[s1_beam_q].projection;
-    next.fault = s1_fault_q || miss;
+    next.projection = held_projection;
+    next.fault = held_fault || miss;
   end
 
   // STATE
@@ -142,18 +159,18 @@ module lbf_dg_tracker
     if (write_i) begin
       state_q <= write_state_i;
     end else if (s1_valid_q) begin
-      state_q[s1_beam_q] <= next;
+      state_q[tick_q] <= next;
     end
   end
 
   assign delay_o[0] = state_q[0].delay;
   assign delay_o[1] = state_q[1].delay;
   assign fault_o = {state_q[1].fault, state_q[0].fault};
-  assign new_fault_o = s1_valid_q && miss && !s1_fault_q;
+  assign new_fault_o = s1_valid_q && miss && !held_fault;
 
   // ASSERTIONS
   `LBF_ASSERT(a_write_idle, write_i |-> !step_i && !s1_valid_q)
-  `LBF_ASSERT(a_step_whole_period, step_i && tick_i |=> step_i)
+  `LBF_ASSERT(a_step_whole_period, step_i && tick_q |=> step_i)
   `LBF_ASSERT(a_step_range,
               s1_valid_q |-> next.step >= -STEP_W'(STEP_MAX) && next.step <= STEP_W'(STEP_MAX))
 

@@ -25,12 +25,17 @@ module tb_apod
 
   always #7.8 clk = ~clk;
 
+  // D input of the tick, which leaves reset low
+  logic tick_next;
+  assign tick_next = !tb.tick;
+
   lbf_apod #(
       .NUM_CHANNELS(NC)
   ) u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .tb_i         (tb),
+      .tick_next_i  (tick_next),
       .slot_valid_i (slot_valid),
       .desc_i       (desc),
       .dead_mask_i  (dead_mask),

@@ -14,12 +14,16 @@ module tb_delaygen;
   logic dut_rst_n = 1'b0;
   int reset_at = -1;  // period of a reset in mid-traffic, none if negative
   lbf_timebase_t tb;
+  logic tick_next;
 
   always #1 clk = !clk;
 
+  // The tick leaves reset low, as the ingest's does, and tick_next is its D input.
+  assign tick_next = !tb.tick;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tb.tick   <= 1'b1;
+      tb.tick   <= 1'b0;
       tb.period <= '0;
     end else begin
       tb.tick <= !tb.tick;
@@ -47,6 +51,7 @@ module tb_delaygen;
       .clk_i         (clk),
       .rst_ni        (dut_rst_n),
       .tb_i          (tb),
+      .tick_next_i   (tick_next),
       .slot_valid_i  (slot_valid),
       .desc_i        (desc),
       .admit_valid_i (admit_valid),
@@ -242,6 +247,9 @@ module tb_delaygen;
           wait_period(reset_at);
           dut_rst_n <= 1'b0;
           repeat (4) @(posedge clk);
+          // In the product the tick is reset with the unit, so the unit leaves reset into
+          // a second cycle. End the reset at an edge that starts one.
+          while (!tb.tick) @(posedge clk);
           dut_rst_n <= 1'b1;
         end
       end
