@@ -26,6 +26,9 @@ Ports
    * - ``tb_i``
      - in
      - time base, ``tick`` in the first cycle of every period
+   * - ``tick_next_i``
+     - in
+     - the value ``tb_i.tick`` takes in the next cycle (the input of the tick register)
    * - ``slot_valid_i``, ``desc_i``, ``dead_mask_i``
      - in
      - descriptor slots and the dead mask latched at admission
@@ -296,6 +299,18 @@ Line timing
 
 Outside a line's samples ``ap_valid_o`` is low and ``ap_tag_o`` holds. The unit works on
 lines in admission order, and at most one admitted line waits while another runs.
+
+Tick copies
+-----------
+
+Every datapath pair and every lookup unit keeps its own copy of the tick, a flop reset to
+0 and loaded from ``tick_next_i``, and the schedule has one more. ``tick_next_i`` thus
+drives 2.5 ``NUM_CHANNELS`` + 1 flops, and no flop drives the tick to more than one pair
+or lookup unit. A copy equals ``tb_i.tick`` in every cycle only if the tick register
+leaves reset low together with the unit, as the ingest's does, and an assertion checks
+this. The copies sit one in each instance so that Yosys ``opt_merge`` cannot merge them
+while the hierarchy is kept, as in ``make synth``. A flow that flattens the unit must keep
+the flops named ``tick_q`` from being merged.
 
 Reset
 -----

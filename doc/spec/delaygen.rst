@@ -32,6 +32,9 @@ Ports
    * - ``tb_i``
      - in
      - time base, ``tick`` in the first cycle of every period
+   * - ``tick_next_i``
+     - in
+     - the value ``tb_i.tick`` takes in the next cycle (the input of the tick register)
    * - ``slot_valid_i``, ``desc_i``
      - in
      - descriptor slots, read by slot while a line is in the delay generator
@@ -371,6 +374,27 @@ by its far elements at the start. No single L serves both lines, but [L_MIN, L_M
 [464, 719] contains a value for each (for example 488 and 700). Inactive channel-beams
 outside the f-number aperture can still fall outside the buffer near the start of the
 line. They miss in the channel buffer and carry zero weight.
+
+Tick copies
+-----------
+
+The tick selects the beam in every tracker and enables the output registers, so at 128
+channels it would reach several thousand loads. No single flop or port drives them.
+Every tracker datapath keeps its own copy of the tick, a flop reset to 0 and loaded from
+``tick_next_i``, and the line control has one more, so ``tick_next_i`` drives
+2 ``NUM_CHANNELS`` + 1 flops and each copy about 90 select inputs of its own tracker. In
+a tracker the copy also names the beam in stage 2, which takes its step, fault bit and P
+from its state rather than from stage registers.
+
+The enable of the output registers (8,192 flops at 128 channels) is registered in the
+tick cycle, because the line state that decides it does not change between the tick
+cycle and the second cycle of a period.
+
+A copy equals ``tb_i.tick`` in every cycle only if the tick register leaves reset low
+together with the unit, as the ingest's does, and an assertion checks this. Yosys
+``opt_merge`` merges equal flops within one module, so the copies sit one in each
+tracker instance. The ``make synth`` flow keeps the hierarchy, and a flow that flattens
+the unit must keep the flops named ``tick_q`` from being merged.
 
 Reset
 -----
