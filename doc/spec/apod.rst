@@ -277,6 +277,42 @@ the line table select.
      - 647,261
      - 40,549
 
+Flops
+-----
+
+The table counts the flops of the RTL per channel-beam and at 128 channels.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Per channel-beam
+     - 128 channels
+   * - recursion state (e 30, kA 22, k 7)
+     - 59
+     - 30,208
+   * - aperture flags and tick copy, per datapath pair 4
+     - 2
+     - 1,024
+   * - weight registers and tick copy, per lookup unit 129
+     - 16.1
+     - 8,256
+   * - line initializer
+     - 
+     - 1,233
+   * - schedule and line queue
+     - 
+     - 149
+   * - whole unit
+     - 77
+     - 40,870
+
+Every field of the state is as narrow as its range allows for any legal bank. The
+residual e is below W(n) inside the aperture, and W(n) = R A reaches 2^29.6 at the
+largest start depth and line length with the smallest f-number, so e needs 30 bits. kA
+is at most 64 A, which needs 22 bits, and k runs from 0 to 64. The delay generator section
+compares the two units together with the plan's flop budget.
+
 Line timing
 -----------
 

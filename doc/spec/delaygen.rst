@@ -396,6 +396,56 @@ together with the unit, as the ingest's does, and an assertion checks this. Yosy
 tracker instance. The ``make synth`` flow keeps the hierarchy, and a flow that flattens
 the unit must keep the flops named ``tick_q`` from being merged.
 
+Flops
+-----
+
+The table counts the flops of the RTL per channel-beam and at 128 channels (512
+channel-beams). A tracker datapath holds two channel-beams.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Per channel-beam
+     - 128 channels
+   * - tracker state (q, v, e, P, fault)
+     - 82
+     - 41,984
+   * - tracker stage register (d 28, Qp 18, valid) and tick copy, per datapath 48
+     - 24
+     - 12,288
+   * - output registers (base 32 per channel, taps 8)
+     - 16
+     - 8,192
+   * - line control and enable
+     - 
+     - 210
+   * - line initializer with four roots
+     - 
+     - 4,050
+   * - delay generator
+     - 122
+     - 66,724
+   * - aperture unit (aperture section)
+     - 77
+     - 40,870
+   * - both units
+     - 199
+     - 107,594
+
+The architecture plans about 100 state bits per channel-beam and about 70k flops for the
+trackers and the aperture state together. The tracker state alone fits, at 82 bits. We
+need more in total for three reasons.
+
+* The tracker step takes two cycles at 64 MHz, so each datapath keeps the distance d and
+  the prediction Qp between its stages. The stage register carries no field that the
+  state already holds (step, fault bit and P are read back from the state).
+* The bases and taps are registered, because the trackers update them in the middle of
+  the period in which the channel buffer and the sum unit use them.
+* The aperture unit keeps an exact recursion of its own (59 bits) and a held weight
+  (16 bits) per channel-beam. Its fields are as narrow as their ranges allow, and the
+  held weight is the price of a lookup that serves eight channel-beams.
+
 Reset
 -----
 
