@@ -115,10 +115,14 @@ module lbf_apod
   logic step_q;
 
   // The schedule, every datapath pair and every lookup unit take the tick from their own
-  // copies, loaded from the D input of the time base's tick.
+  // copies, so that no flop drives them all.
+  logic tick_change;
+
+  assign tick_change = tick_next_i ^ tb_i.tick;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) tick_q <= 1'b0;
-    else tick_q <= tick_next_i;
+    else tick_q <= tick_q ^ tick_change;
   end
 
   assign tick = tick_q;
@@ -257,19 +261,22 @@ module lbf_apod
   localparam int unsigned NUM_LOOKUPS = NUM_CHANNELS / 2;
 
   logic [NUM_CHANNELS-1:0] dead;
+  logic [NUM_PAIRS-1:0] pair_tick;  // a lookup unit takes the copy of its phase 0 pair
+  logic unused_pair_tick;
   logic [AP_INDEX_W-1:0] pair_index[NUM_PAIRS];
   logic [1:0] pair_flag[NUM_PAIRS];
   logic [NUM_PAIRS-1:0] pair_next_flag;
   logic [NUM_PAIRS-1:0] pair_hold_flag;
 
   assign dead = dead_mask_i[cur_slot_q];
+  assign unused_pair_tick = ^pair_tick;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_channel
     for (genvar h = 0; h < 2; h++) begin : gen_pair
       lbf_apod_pair u_pair (
           .clk_i       (clk_i),
           .rst_ni      (rst_ni),
-          .tick_next_i (tick_next_i),
+          .tick_change_i(tick_change),
           .step_i      (step_q),
           .width_i     (width),
           .slope_i     (slope_q),
@@ -277,6 +284,7 @@ module lbf_apod
           .load_state_i(init_state),
           .present_i   (present_q),
           .dead_i      (dead[c]),
+          .tick_o      (pair_tick[2*c+h]),
           .index_o     (pair_index[2*c+h]),
           .flag_o      (pair_flag[2*c+h]),
           .next_flag_o (pair_next_flag[2*c+h]),
@@ -294,7 +302,7 @@ module lbf_apod
     lbf_apod_lookup u_lookup (
         .clk_i                 (clk_i),
         .rst_ni                (rst_ni),
-        .tick_next_i           (tick_next_i),
+        .tick_i                (pair_tick[AP_PHASES*u]),
         .clear_i               (clear_q),
         .read_phase_i          (read_phase_q),
         .refresh_first_i       (refresh_first_q),

@@ -5,7 +5,7 @@ module lbf_apod_lookup
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic tick_next_i,  // D input of the time base's tick
+    input logic tick_i,  // tick copy of the phase 0 datapath pair
     input logic clear_i,
     input logic [AP_PHASE_W-1:0] read_phase_i,
     input logic [AP_PHASES-1:0] refresh_first_i,
@@ -23,20 +23,13 @@ module lbf_apod_lookup
 
   localparam logic [APOD_INDEX_W-1:0] EDGE_ENTRY = APOD_INDEX_W'(APOD_TABLE_LEN - 1);
 
-  // LOCAL TICK
-  // The first beam is read in the tick cycle and the second in the other cycle. Every lookup
-  // unit keeps its own copy of the tick, so that no flop drives all of them.
-  logic tick_q;
+  // READ CYCLES
+  // The first beam is read in the tick cycle and the second in the other cycle.
   logic read_first;
   logic read_second;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) tick_q <= 1'b0;
-    else tick_q <= tick_next_i;
-  end
-
-  assign read_first  = tick_q;
-  assign read_second = !tick_q;
+  assign read_first  = tick_i;
+  assign read_second = !tick_i;
 
   // READ PORT
   logic [AP_INDEX_W-1:0] index;

@@ -5,7 +5,7 @@ module lbf_apod_pair
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic tick_next_i,  // D input of the time base's tick
+    input logic tick_change_i,  // the tick changes at the next edge
     input logic step_i,
     input logic [AP_RES_W-1:0] width_i,
     input logic [AP_SLOPE_W-1:0] slope_i,
@@ -13,6 +13,7 @@ module lbf_apod_pair
     input lbf_ap_state_t load_state_i[2],
     input logic present_i,
     input logic dead_i,
+    output logic tick_o,
     output logic [AP_INDEX_W-1:0] index_o,
     output logic [1:0] flag_o,
     output logic next_flag_o,
@@ -25,12 +26,16 @@ module lbf_apod_pair
 
   // LOCAL TICK
   // Every datapath pair keeps its own copy of the tick, so that no flop drives all of them.
+  // The copy toggles with the tick instead of loading its next value, because equal flops
+  // would be merged into one by synthesis.
   logic tick_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) tick_q <= 1'b0;
-    else tick_q <= tick_next_i;
+    else tick_q <= tick_q ^ tick_change_i;
   end
+
+  assign tick_o = tick_q;
 
   // STATE
   lbf_ap_state_t state_q[2];

@@ -29,13 +29,16 @@ module lbf_delaygen
   localparam int unsigned PATH_W = $clog2(NUM_PATHS);
 
   // LOCAL TICK
-  // The control logic and every tracker take the tick from their own copies, loaded from
-  // the D input of the time base's tick, so that the tick port drives only a few flops.
+  // The control logic and every tracker take the tick from their own copies, so that the
+  // tick ports drive only a few loads per tracker and no flop drives them all.
   logic tick_q;
+  logic tick_change;
+
+  assign tick_change = tick_next_i ^ tb_i.tick;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) tick_q <= 1'b0;
-    else tick_q <= tick_next_i;
+    else tick_q <= tick_q ^ tick_change;
   end
 
   // WAITING LINE
@@ -199,7 +202,7 @@ module lbf_delaygen
     lbf_dg_tracker u_tracker (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .tick_next_i      (tick_next_i),
+        .tick_change_i    (tick_change),
         .step_i           (step),
         .depth_term_i     (depth_term_q),
         .delay_term_i     (delay_term_q),

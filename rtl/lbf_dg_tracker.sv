@@ -5,7 +5,7 @@ module lbf_dg_tracker
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic tick_next_i,  // D input of the time base's tick
+    input logic tick_change_i,  // the tick changes at the next edge
     input logic step_i,
     input logic [RES_W-1:0] depth_term_i,
     input logic signed [DELAY_W-1:0] delay_term_i,  // T + 8 R of the sample stepped from
@@ -27,12 +27,14 @@ module lbf_dg_tracker
 
   // LOCAL TICK
   // Every tracker keeps its own copy of the tick, so that no flop drives all of them. The
-  // copy also names the beam in stage 2, which is the first beam in the second cycle.
+  // copy toggles with the tick instead of loading its next value, because equal flops
+  // would be merged into one by synthesis. It also names the beam in stage 2, which is
+  // the first beam in the second cycle.
   logic tick_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) tick_q <= 1'b0;
-    else tick_q <= tick_next_i;
+    else tick_q <= tick_q ^ tick_change_i;
   end
 
   // STAGE 1: PREDICTION AND DISTANCE TO IT

@@ -294,9 +294,9 @@ The table counts the flops of the RTL per channel-beam and at 128 channels.
    * - aperture flags and tick copy, per datapath pair 4
      - 2
      - 1,024
-   * - weight registers and tick copy, per lookup unit 129
-     - 16.1
-     - 8,256
+   * - weight registers
+     - 16
+     - 8,192
    * - line initializer
      - 
      - 1,233
@@ -305,7 +305,7 @@ The table counts the flops of the RTL per channel-beam and at 128 channels.
      - 149
    * - whole unit
      - 77
-     - 40,870
+     - 40,806
 
 Every field of the state is as narrow as its range allows for any legal bank. The
 residual e is below W(n) inside the aperture, and W(n) = R A reaches 2^29.6 at the
@@ -339,14 +339,14 @@ lines in admission order, and at most one admitted line waits while another runs
 Tick copies
 -----------
 
-Every datapath pair and every lookup unit keeps its own copy of the tick, a flop reset to
-0 and loaded from ``tick_next_i``, and the schedule has one more. ``tick_next_i`` thus
-drives 2.5 ``NUM_CHANNELS`` + 1 flops, and no flop drives the tick to more than one pair
-or lookup unit. A copy equals ``tb_i.tick`` in every cycle only if the tick register
-leaves reset low together with the unit, as the ingest's does, and an assertion checks
-this. The copies sit one in each instance so that Yosys ``opt_merge`` cannot merge them
-while the hierarchy is kept, as in ``make synth``. A flow that flattens the unit must keep
-the flops named ``tick_q`` from being merged.
+Every datapath pair keeps its own copy of the tick, and the schedule has one more. A
+lookup unit takes the copy of its phase 0 pair, so no flop drives the tick to more than
+one pair and one lookup unit. As in the delay generator, each copy is a flop reset to 0
+that toggles when ``tick_next_i`` differs from ``tb_i.tick``, so that synthesis cannot
+merge the copies. The two tick ports drive one gate per copy, 2 ``NUM_CHANNELS`` + 1 in
+all. A copy
+equals ``tb_i.tick`` only if the tick register leaves reset low together with the unit,
+as the ingest's does, and an assertion checks this in every cycle.
 
 Reset
 -----

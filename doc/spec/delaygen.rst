@@ -380,21 +380,22 @@ Tick copies
 
 The tick selects the beam in every tracker and enables the output registers, so at 128
 channels it would reach several thousand loads. No single flop or port drives them.
-Every tracker datapath keeps its own copy of the tick, a flop reset to 0 and loaded from
-``tick_next_i``, and the line control has one more, so ``tick_next_i`` drives
-2 ``NUM_CHANNELS`` + 1 flops and each copy about 90 select inputs of its own tracker. In
-a tracker the copy also names the beam in stage 2, which takes its step, fault bit and P
-from its state rather than from stage registers.
+Every tracker datapath keeps its own copy of the tick, and the line control has one
+more. Each copy is a flop reset to 0 that toggles when ``tick_next_i`` differs from
+``tb_i.tick``, that is, whenever the tick changes. A copy that loaded ``tick_next_i``
+directly would equal every other copy, and Yosys ``opt_merge`` merges equal flops, in
+a flattened netlist across the trackers. The toggling copies each depend on their own
+output, so they stay apart in every flow. The two tick ports drive one gate per copy,
+2 ``NUM_CHANNELS`` + 1 in all, and each copy drives about 90 select inputs of its own
+tracker. In a tracker the copy also names the beam in stage 2, which takes its step,
+fault bit and P from its state rather than from stage registers.
 
 The enable of the output registers (8,192 flops at 128 channels) is registered in the
 tick cycle, because the line state that decides it does not change between the tick
 cycle and the second cycle of a period.
 
-A copy equals ``tb_i.tick`` in every cycle only if the tick register leaves reset low
-together with the unit, as the ingest's does, and an assertion checks this. Yosys
-``opt_merge`` merges equal flops within one module, so the copies sit one in each
-tracker instance. The ``make synth`` flow keeps the hierarchy, and a flow that flattens
-the unit must keep the flops named ``tick_q`` from being merged.
+A copy equals ``tb_i.tick`` only if the tick register leaves reset low together with the
+unit, as the ingest's does. An assertion checks this in every cycle.
 
 Flops
 -----
@@ -428,10 +429,10 @@ channel-beams). A tracker datapath holds two channel-beams.
      - 66,724
    * - aperture unit (aperture section)
      - 77
-     - 40,870
+     - 40,806
    * - both units
      - 199
-     - 107,594
+     - 107,530
 
 The architecture plans about 100 state bits per channel-beam and about 70k flops for the
 trackers and the aperture state together. The tracker state alone fits, at 82 bits. We
