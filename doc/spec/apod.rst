@@ -253,7 +253,10 @@ every four samples needs a quarter of the read ports.
 
 The sizes below are Yosys generic cells (``synth -noabc``) at 128 channels with the
 hierarchy kept, from ``syn/apod_cells.ys``. The window lookup is the 64 lookup units and
-the line table select.
+the line table select, 79,952 cells in all. The lookup unit and the datapath pair were
+synthesized again on their own (the same ``synth -noabc``) after the tick copies were
+added, which cost the lookup unit one inverter. The whole-unit row is from the full run
+before that change.
 
 .. list-table::
    :header-rows: 1
@@ -262,17 +265,17 @@ the line table select.
      - Cells
      - Flip-flops
    * - one lookup unit (read port, input selects, eight weight registers)
-     - 1,232 (1,061 ``$_MUX_``)
+     - 1,233 (1,061 ``$_MUX_``)
      - 128
    * - 64 lookup units
-     - 78,848
+     - 78,912
      - 8,192
    * - line table select (bank, self-test edge entry)
      - 1,040
      - 0
-   * - one datapath pair (recursion state and aperture flags)
-     - 2,086
-     - 121
+   * - one datapath pair (recursion state, aperture flags and tick copy)
+     - 2,088
+     - 122
    * - whole unit
      - 647,261
      - 40,549
