@@ -5,7 +5,7 @@ module lbf_apod_pair
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic tick_i,
+    input logic tick_change_i,  // the tick changes at the next edge
     input logic step_i,
     input logic [AP_RES_W-1:0] width_i,
     input logic [AP_SLOPE_W-1:0] slope_i,
@@ -13,6 +13,7 @@ module lbf_apod_pair
     input lbf_ap_state_t load_state_i[2],
     input logic present_i,
     input logic dead_i,
+    output logic tick_o,
     output logic [AP_INDEX_W-1:0] index_o,
     output logic [1:0] flag_o,
     output logic next_flag_o,
@@ -22,6 +23,19 @@ module lbf_apod_pair
   `include "lbf_assert.svh"
 
   localparam int unsigned CALC_W = AP_RES_W + 3;
+
+  // LOCAL TICK
+  // Every datapath pair keeps its own copy of the tick, so that no flop drives all of them.
+  // The copy toggles with the tick instead of loading its next value, because equal flops
+  // would be merged into one by synthesis.
+  logic tick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tick_q <= 1'b0;
+    else tick_q <= tick_q ^ tick_change_i;
+  end
+
+  assign tick_o = tick_q;
 
   // STATE
   lbf_ap_state_t state_q[2];
@@ -37,7 +51,7 @@ module lbf_apod_pair
   logic signed [CALC_W-1:0] drop_two;
   logic stay_outside;
 
-  assign current = state_q[!tick_i];
+  assign current = state_q[!tick_q];
 
   always_comb begin
     at_edge = current.index == AP_EDGE;
@@ -66,7 +80,7 @@ module lbf_apod_pair
 
   always_ff @(posedge clk_i) begin
     if (load_i) state_q <= load_state_i;
-    else if (step_i) state_q[!tick_i] <= next;
+    else if (step_i) state_q[!tick_q] <= next;
   end
 
   // The lookup reads the beam that steps in this cycle, before its step.
@@ -81,8 +95,8 @@ module lbf_apod_pair
   logic [AP_RES_W-1:0] looked_residual;
   logic in_aperture;
 
-  assign looked_index = state_q[tick_i].index;
-  assign looked_residual = state_q[tick_i].residual;
+  assign looked_index = state_q[tick_q].index;
+  assign looked_residual = state_q[tick_q].residual;
 
   always_comb begin
     in_aperture = !(looked_index == AP_EDGE && looked_residual != '0);
@@ -90,7 +104,7 @@ module lbf_apod_pair
   end
 
   always_ff @(posedge clk_i) begin
-    if (tick_i) begin
+    if (tick_q) begin
       hold_flag_o <= next_flag_o;
       flag_o[1]   <= hold_flag_o;
     end else begin

@@ -26,6 +26,9 @@ Ports
    * - ``tb_i``
      - in
      - time base, ``tick`` in the first cycle of every period
+   * - ``tick_next_i``
+     - in
+     - the value ``tb_i.tick`` takes in the next cycle (the input of the tick register)
    * - ``slot_valid_i``, ``desc_i``, ``dead_mask_i``
      - in
      - descriptor slots and the dead mask latched at admission
@@ -250,7 +253,10 @@ every four samples needs a quarter of the read ports.
 
 The sizes below are Yosys generic cells (``synth -noabc``) at 128 channels with the
 hierarchy kept, from ``syn/apod_cells.ys``. The window lookup is the 64 lookup units and
-the line table select.
+the line table select, 79,952 cells in all. The lookup unit and the datapath pair were
+synthesized again on their own (the same ``synth -noabc``) after the tick copies were
+added, which cost the lookup unit one inverter. The whole-unit row is from the full run
+before that change.
 
 .. list-table::
    :header-rows: 1
@@ -259,20 +265,56 @@ the line table select.
      - Cells
      - Flip-flops
    * - one lookup unit (read port, input selects, eight weight registers)
-     - 1,232 (1,061 ``$_MUX_``)
+     - 1,233 (1,061 ``$_MUX_``)
      - 128
    * - 64 lookup units
-     - 78,848
+     - 78,912
      - 8,192
    * - line table select (bank, self-test edge entry)
      - 1,040
      - 0
-   * - one datapath pair (recursion state and aperture flags)
-     - 2,086
-     - 121
+   * - one datapath pair (recursion state, aperture flags and tick copy)
+     - 2,088
+     - 122
    * - whole unit
      - 647,261
      - 40,549
+
+Flops
+-----
+
+The table counts the flops of the RTL per channel-beam and at 128 channels.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Per channel-beam
+     - 128 channels
+   * - recursion state (e 30, kA 22, k 7)
+     - 59
+     - 30,208
+   * - aperture flags and tick copy, per datapath pair 4
+     - 2
+     - 1,024
+   * - weight registers
+     - 16
+     - 8,192
+   * - line initializer
+     - 
+     - 1,233
+   * - schedule and line queue
+     - 
+     - 149
+   * - whole unit
+     - 77
+     - 40,806
+
+Every field of the state is as narrow as its range allows for any legal bank. The
+residual e is below W(n) inside the aperture, and W(n) = R A reaches 2^29.6 at the
+largest start depth and line length with the smallest f-number, so e needs 30 bits. kA
+is at most 64 A, which needs 22 bits, and k runs from 0 to 64. The delay generator section
+compares the two units together with the plan's flop budget.
 
 Line timing
 -----------
@@ -296,6 +338,18 @@ Line timing
 
 Outside a line's samples ``ap_valid_o`` is low and ``ap_tag_o`` holds. The unit works on
 lines in admission order, and at most one admitted line waits while another runs.
+
+Tick copies
+-----------
+
+Every datapath pair keeps its own copy of the tick, and the schedule has one more. A
+lookup unit takes the copy of its phase 0 pair, so no flop drives the tick to more than
+one pair and one lookup unit. As in the delay generator, each copy is a flop reset to 0
+that toggles when ``tick_next_i`` differs from ``tb_i.tick``, so that synthesis cannot
+merge the copies. The two tick ports drive one gate per copy, 2 ``NUM_CHANNELS`` + 1 in
+all. A copy
+equals ``tb_i.tick`` only if the tick register leaves reset low together with the unit,
+as the ingest's does, and an assertion checks this in every cycle.
 
 Reset
 -----

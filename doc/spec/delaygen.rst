@@ -32,6 +32,9 @@ Ports
    * - ``tb_i``
      - in
      - time base, ``tick`` in the first cycle of every period
+   * - ``tick_next_i``
+     - in
+     - the value ``tb_i.tick`` takes in the next cycle (the input of the tick register)
    * - ``slot_valid_i``, ``desc_i``
      - in
      - descriptor slots, read by slot while a line is in the delay generator
@@ -371,6 +374,78 @@ by its far elements at the start. No single L serves both lines, but [L_MIN, L_M
 [464, 719] contains a value for each (for example 488 and 700). Inactive channel-beams
 outside the f-number aperture can still fall outside the buffer near the start of the
 line. They miss in the channel buffer and carry zero weight.
+
+Tick copies
+-----------
+
+The tick selects the beam in every tracker and enables the output registers, so at 128
+channels it would reach several thousand loads. No single flop or port drives them.
+Every tracker datapath keeps its own copy of the tick, and the line control has one
+more. Each copy is a flop reset to 0 that toggles when ``tick_next_i`` differs from
+``tb_i.tick``, that is, whenever the tick changes. A copy that loaded ``tick_next_i``
+directly would equal every other copy, and Yosys ``opt_merge`` merges equal flops, in
+a flattened netlist across the trackers. The toggling copies each depend on their own
+output, so they stay apart in every flow. The two tick ports drive one gate per copy,
+2 ``NUM_CHANNELS`` + 1 in all, and each copy drives about 90 select inputs of its own
+tracker. In a tracker the copy also names the beam in stage 2, which takes its step,
+fault bit and P from its state rather than from stage registers.
+
+The enable of the output registers (8,192 flops at 128 channels) is registered in the
+tick cycle, because the line state that decides it does not change between the tick
+cycle and the second cycle of a period.
+
+A copy equals ``tb_i.tick`` only if the tick register leaves reset low together with the
+unit, as the ingest's does. An assertion checks this in every cycle.
+
+Flops
+-----
+
+The table counts the flops of the RTL per channel-beam and at 128 channels (512
+channel-beams). A tracker datapath holds two channel-beams.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Per channel-beam
+     - 128 channels
+   * - tracker state (q, v, e, P, fault)
+     - 82
+     - 41,984
+   * - tracker stage register (d 28, Qp 18, valid) and tick copy, per datapath 48
+     - 24
+     - 12,288
+   * - output registers (base 32 per channel, taps 8)
+     - 16
+     - 8,192
+   * - line control and enable
+     - 
+     - 210
+   * - line initializer with four roots
+     - 
+     - 4,050
+   * - delay generator
+     - 122
+     - 66,724
+   * - aperture unit (aperture section)
+     - 77
+     - 40,806
+   * - both units
+     - 199
+     - 107,530
+
+The architecture plans about 100 state bits per channel-beam and about 70k flops for the
+trackers and the aperture state together. The tracker state alone fits, at 82 bits. We
+need more in total for three reasons.
+
+* The tracker step takes two cycles at 64 MHz, so each datapath keeps the distance d and
+  the prediction Qp between its stages. The stage register carries no field that the
+  state already holds (step, fault bit and P are read back from the state).
+* The bases and taps are registered, because the trackers update them in the middle of
+  the period in which the channel buffer and the sum unit use them.
+* The aperture unit keeps an exact recursion of its own (59 bits) and a held weight
+  (16 bits) per channel-beam. Its fields are as narrow as their ranges allow, and the
+  held weight is the price of a lookup that serves eight channel-beams.
 
 Reset
 -----
