@@ -32,7 +32,7 @@ regress:
 	python3 dv/run.py --list dv/tests.txt --list dv/regress.txt
 # One run at a time: the 128-channel runs need several GB each.
 SYNTH_RUNS := chbuf128:lbf_chbuf:128 delaygen128:lbf_delaygen:128 apod128:lbf_apod:128 \
-              bfsum128:lbf_bfsum:128 top16:lbf_top:16
+              bfsum128:lbf_bfsum:128 control128:lbf_control:128 top16:lbf_top:16
 
 synth:
 	@set -e; for run in $(SYNTH_RUNS); do \

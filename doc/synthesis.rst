@@ -34,9 +34,12 @@ constraints applied to their ports.
    * - ``bfsum128``
      - ``lbf_bfsum``
      - 128
+   * - ``control128``
+     - ``lbf_control``
+     - 128
 
-The whole block at 128 channels is not run. The four unit runs hold nearly all of its
-channel-dependent logic, about 3.7 million cells together. The fanout repair needs about
+The whole block at 128 channels is not run. The five unit runs hold nearly all of its
+channel-dependent logic. The fanout repair needs about
 3.7 GB for the one million cells of the 16-channel block, so a flat 128-channel block would
 need well over 15 GB in that step, more than a shared 24 GB machine can give one run. The
 units are therefore synthesized and timed one at a time.

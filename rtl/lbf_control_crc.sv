@@ -37,11 +37,12 @@ module lbf_control_crc
   localparam int unsigned SEGMENT_ROWS = BLOCK_LEN * 32 / ROW_W;  // zero rows per segment
   localparam int unsigned COMBINE_W = $clog2(NUM_SEGMENTS * SEGMENT_ROWS);
 
-  typedef enum logic [1:0] {
-    PHASE_IDLE = 2'd0,
-    PHASE_READ = 2'd1,
-    PHASE_COMBINE = 2'd2,
-    PHASE_DONE = 2'd3
+  typedef enum logic [2:0] {
+    PHASE_IDLE = 3'd0,
+    PHASE_READ = 3'd1,
+    PHASE_COMBINE = 3'd2,
+    PHASE_DRAIN = 3'd3,
+    PHASE_DONE = 3'd4
   } lbf_crc_phase_e;
 
   lbf_crc_phase_e phase_q;
@@ -148,6 +149,27 @@ module lbf_control_crc
     end
   end
 
+  // PREFIX ROW REGISTER
+  // The row read from a RAM macro is registered before the CRC, and the data term of the
+  // CRC step has a register of its own, so the macro output and the 128-bit update sit in
+  // different cycles.
+  logic row_valid_q;
+  logic [ROW_W-1:0] row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_q <= 1'b0;
+    end else begin
+      row_valid_q <= prefix_valid_i && run_i && !start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prefix_valid_i) begin
+      row_q <= prefix_data_i;
+    end
+  end
+
   // COMBINATION
   // Thirty-two zero rows shift the running CRC over one segment, then the segment CRC is
   // added, which is the CRC of the running state followed by the segment.
@@ -160,7 +182,8 @@ module lbf_control_crc
   logic [31:0] main_xor;
   logic [31:0] main_state;
 
-  assign reads_done = !prefix_issuing_q && !prefix_valid_i && !spec_issuing_q && !spec_valid_q;
+  assign reads_done = !prefix_issuing_q && !prefix_valid_i && !row_valid_q && !spec_issuing_q &&
+      !spec_valid_q;
   assign segment = combine_q[COMBINE_W-1-:3];
   assign combine_add = phase_q == PHASE_COMBINE &&
       combine_q[COMBINE_W-4:0] == (COMBINE_W - 3)'(SEGMENT_ROWS - 1);
@@ -184,21 +207,23 @@ module lbf_control_crc
         PHASE_COMBINE: begin
           combine_q <= combine_q + 1'b1;
           if (combine_q == '1) begin
-            phase_q <= PHASE_DONE;
+            phase_q <= PHASE_DRAIN;
           end
         end
+        PHASE_DRAIN: phase_q <= PHASE_DONE;
         PHASE_DONE: phase_q <= PHASE_IDLE;
         default: ;
       endcase
     end
   end
 
-  assign main_valid = (phase_q == PHASE_READ && prefix_valid_i) || phase_q == PHASE_COMBINE;
-  assign main_data  = phase_q == PHASE_READ ? prefix_data_i : '0;
+  assign main_valid = (phase_q == PHASE_READ && row_valid_q) || phase_q == PHASE_COMBINE;
+  assign main_data  = phase_q == PHASE_READ ? row_q : '0;
   assign main_xor   = combine_add ? segment_crc[segment[0]][segment[2:1]] : '0;
 
   lbf_crc32 #(
-      .DATA_W(ROW_W)
+      .DATA_W    (ROW_W),
+      .DATA_STAGE(1'b1)
   ) u_main (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -214,8 +239,9 @@ module lbf_control_crc
 
   // ASSERTIONS
   `LBF_ASSERT(start_from_idle, start_i |-> !run_i)
-  `LBF_ASSERT(no_reads_in_combine, phase_q == PHASE_COMBINE |-> !prefix_valid_i && !spec_valid_q)
+  `LBF_ASSERT(no_reads_in_combine,
+              phase_q == PHASE_COMBINE |-> !prefix_valid_i && !row_valid_q && !spec_valid_q)
   `LBF_ASSERT(combine_ends,
-              (run_i && phase_q == PHASE_COMBINE && combine_q == '1) |=> phase_q == PHASE_DONE)
+              (run_i && phase_q == PHASE_COMBINE && combine_q == '1) |=> phase_q == PHASE_DRAIN)
 
 endmodule

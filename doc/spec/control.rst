@@ -19,18 +19,46 @@ ports (``elem_o``, ``apod_o``, ``gain_o``, ``bank_regs_o``) are indexed by physi
    :header-rows: 1
 
    * - Table
+     - Bits per bank
      - Storage per bank
      - Readers
    * - scan table
+     - 131,072
      - RAM, 1,024 rows of 128 bits (four words, entry e in rows 4 e to 4 e + 3)
      - line sequencer, four rows per fire
-   * - element table, apodization window, gain table, bank registers
-     - registers
-     - front end and back end, all entries in parallel
    * - filter spectra
+     - 32,768
      - 2 RAMs (one per lane), 128 rows of 128 bits, bin k of the lane in row k with
        partition p in bits 32 p + 31 : 32 p
      - spectral filter, both lanes every cycle
+   * - element table
+     - 32 ``NUM_CHANNELS`` (4,096 at 128 channels)
+     - flops
+     - line initializers of the delay generator and of the aperture unit, one entry each
+       per cycle at their own channel index
+   * - apodization window
+     - 1,024
+     - flops
+     - every aperture lookup, 512 per sample period
+   * - gain table
+     - 1,024
+     - flops
+     - depth gain of the back end, two adjacent entries per cycle
+   * - bank registers
+     - 512
+     - flops
+     - line parameters wired to the front end and the back end
+
+The scan table and the spectra are RAMs behind the wrappers. The other four tables stay
+in flops, each at most 4,096 bits per bank at 128 channels, because their readers take
+them as whole arrays, several entries in the same cycle:
+
+* The element table is read by two initializers that start at different times and walk
+  the channels at their own pace. One RAM read port per bank could serve only one of
+  them, and each reads the entry in the cycle it names it.
+* The apodization window feeds every aperture lookup at once.
+* The gain curve is interpolated from two adjacent entries every cycle.
+* The bank registers are wired straight to the units as static fields.
 
 The spectral filter requests a bin k on one FFT lane (``coef_req_bin_i``, 0 to 127) and a
 physical bank. Lane 0 returns bin k and lane 1 bin k + 128 of every partition. The set
@@ -83,7 +111,11 @@ We keep the commit in one small state machine.
      - idle
 
 The CRC engine reads the scan table and the register tables (the prefix) row by row in
-the order of the bank image's CRC definition, one 128-bit row per cycle. A row holds four
+the order of the bank image's CRC definition, one 128-bit row per cycle. The row is
+registered after the RAM, and the CRC update is split in two stages: the 32-bit
+contribution of the row is registered first, and the next cycle adds it to the running
+state shifted over 128 bits. The update is linear, so each stage is a balanced tree of
+exclusive ors. A row holds four
 consecutive words and the CRC takes them word 0 first, each word least significant bit
 first (the reflected CRC-32 over bytes sent least significant byte first). The prefix has
 R = 1,060 + ``NUM_CHANNELS`` / 4 rows (1,092 at 128 channels).
@@ -102,8 +134,9 @@ abort.
 
 Let X be the last access cycle of the ``CTRL`` write that requests the commit. With the
 shadow not busy, the request reaches the bank logic in X + 1, the first row is read in
-X + 2 and the last in X + R + 1, the combination runs from X + R + 4 to X + R + 259, and
-the commit is armed (or fails) in cycle X + R + 261, which is X + 1,353 at 128 channels.
+X + 2 and the last in X + R + 1, the combination runs from X + R + 5 to X + R + 260, its
+last step reaches the state in X + R + 261, and the commit is armed (or fails) in cycle
+X + R + 263, which is X + 1,355 at 128 channels.
 Every cycle in which a host access takes the row port before the prefix is read (the
 first access cycle of any shadow access, the last access cycle of a shadow write) delays
 this by one cycle.
@@ -202,7 +235,7 @@ even when it is requested right after a swap at fire F_k.
   F_k - F_(k-1) is at least 128 B_(k-1). The forward FFT, the filter, the pair reorder, the
   inverse FFT, the output reorder, the back end and the packer add about 520 periods, so
   the shadow is free by about F_k + 1,340 at K = 32.
-* The check then takes R + 261 = 1,353 cycles, under 680 periods.
+* The check then takes R + 263 = 1,355 cycles, under 680 periods.
 * The commit is armed by about F_k + 2,020, before F_k + 2 PRI_MIN = F_k + 2,560, which is
   the earliest second line boundary after the request. The swap takes place at that fire.
 

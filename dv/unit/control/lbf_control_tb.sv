@@ -57,7 +57,7 @@ module lbf_control_tb;
   localparam int I_SELFTEST = 10;
   localparam logic [31:0] IRQ_ALL = 32'h7FF;
 
-  localparam int ARM_DELAY = 1321 + NUM_CHANNELS / 4;  // commit request to armed, cycles
+  localparam int ARM_DELAY = 1323 + NUM_CHANNELS / 4;  // commit request to armed, cycles
   localparam int MODEL_TAIL = 586;  // last block slot to packer done, periods
 
   // CLOCK, RESET AND TIME BASE
@@ -368,6 +368,8 @@ module lbf_control_tb;
     do begin
       read_status(status);
     end while (status[S_PENDING]);
+    // An idle sequencer swaps in the first armed cycle, which a poll may just catch.
+    if (status[S_ARMED]) read_status(status);
   endtask
 
   // A swap observed by the test moves the model.
