@@ -365,10 +365,14 @@ module lbf_control_tb;
   task automatic commit_and_check(input logic [31:0] expected, output logic [31:0] status);
     wr(A_CRC_EXPECTED, expected);
     wr(A_CTRL, 32'(1 << COMMIT) | (32'(freeze_model) << FREEZE));
+    wait_check(status);
+  endtask
+
+  // An idle sequencer swaps in the first armed cycle, which a poll may just catch.
+  task automatic wait_check(output logic [31:0] status);
     do begin
       read_status(status);
     end while (status[S_PENDING]);
-    // An idle sequencer swaps in the first armed cycle, which a poll may just catch.
     if (status[S_ARMED]) read_status(status);
   endtask
 

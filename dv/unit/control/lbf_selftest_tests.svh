@@ -348,7 +348,7 @@ task automatic test_start_depth();
   wr(A_CRC_EXPECTED, crc_of(0));
   wr(A_CTRL, 32'(1 << COMMIT));
   wr_err(SHADOW + 18'(4 * DEPTH_WORD), 32'h0000_0010);
-  do read_status(status); while (status[S_PENDING]);
+  wait_check(status);
   if (!status[S_VALID]) fail("commit aborted by a refused start-depth write");
   expect_reg("IRQ_RAW", A_IRQ_RAW, 32'(1 << I_DONE));
   model_swap();
