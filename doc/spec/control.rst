@@ -53,9 +53,10 @@ The scan table and the spectra are RAMs behind the wrappers. The other four tabl
 in flops, each at most 4,096 bits per bank at 128 channels, because their readers take
 them as whole arrays, several entries in the same cycle:
 
-* The element table is read by two initializers that start at different times and walk
-  the channels at their own pace. One RAM read port per bank could serve only one of
-  them, and each reads the entry in the cycle it names it.
+* The element table is read by the line initializers of the delay generator and of the
+  aperture unit. They start at different times, each takes one entry per cycle at its own
+  channel index and uses it in the same cycle. A RAM would need two read ports per bank
+  and a read request with one cycle of latency from each initializer.
 * The apodization window feeds every aperture lookup at once.
 * The gain curve is interpolated from two adjacent entries every cycle.
 * The bank registers are wired straight to the units as static fields.

@@ -228,12 +228,13 @@ buffers are counted apart.
 
 ## Known issues
 
-- Timing is not met. `make synth` shows a -11.5 ns path in the 16-channel block from the
+- Timing is not met. `make synth` showed a -11.5 ns path in the 16-channel block from the
   scan-table SRAM of the configuration bank through the 128-bit CRC-32 update, and a
   -1.2 ns path from the ingest into the channel-buffer groups, most of it a buffer chain
   on the time base. The 128-channel unit runs fail at their ports, where the SDC's input
-  budget meets unbuffered time-base nets of over 1,000 loads. No path has been pipelined
-  yet.
+  budget meets unbuffered time-base nets of over 1,000 loads. The CRC path has since been
+  split by a row register and a data stage, which adds two cycles to the bank check; the
+  16-channel block has not been timed again.
 - The `make synth` figures below were taken with the flow's scripts on the RTL as it was
   before the cascade, the self-test, the 19-tap decimation and the staggered aperture
   refresh were added, and have not been taken again since. The `apod128` row is the
@@ -247,8 +248,12 @@ buffers are counted apart.
   delay trackers and aperture state about 99k against about 70k, beam sum 36,451. Storage
   over 4,096 bits still in flops: two halfband delay lines of the back end (6,209 and
   11,419 bits), the cascade's 64 x 112-bit partner FIFO, whose sample written in one cycle
-  is compared in the next, and about 13.3k bits of element, window, gain and bank-register
-  tables in the configuration bank at 128 channels.
+  is compared in the next, and 13,312 bits of element, window, gain and bank-register
+  tables for the two configuration banks at 128 channels. These tables are at most
+  4,096 bits per bank, and their readers take several entries in the same cycle, as the
+  control section of the specification gives per table. The element table (4,096 bits
+  per bank) could move to a RAM only if the two line initializers that read it asked for
+  their entries through a read port.
 - The aperture lookup is 112 cells under its 80k-cell limit. A channel-beam's weight can
   be up to three samples old, and one that enters the aperture takes the edge entry
   until its next refresh, as the aperture section specifies.
