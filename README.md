@@ -226,6 +226,9 @@ buffers are counted apart.
 | `apod128` (earlier 64-to-1 lookup) | 689,519 | 10.59 | 44,630 | 0 | 24,586 | -54.012 | -46.409 | -54.012 | 0.223 |
 | `bfsum128` | 1,602,186 | 18.51 | 36,451 | 0 | 35,868 | -3.875 | 4.969 | -3.875 | 0.199 |
 
+The `control128` run (`lbf_control` at 128 channels) is part of `make synth` but has not
+been run yet, so the control block has no measured figures.
+
 ## Known issues
 
 - Timing is not met. `make synth` showed a -11.5 ns path in the 16-channel block from the
