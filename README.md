@@ -225,9 +225,11 @@ buffers are counted apart.
 | `delaygen128` | 1,101,602 | 13.95 | 68,258 | 0 | 21,842 | -4.877 | 0.388 | -4.877 | 0.223 |
 | `apod128` (earlier 64-to-1 lookup) | 689,519 | 10.59 | 44,630 | 0 | 24,586 | -54.012 | -46.409 | -54.012 | 0.223 |
 | `bfsum128` | 1,602,186 | 18.51 | 36,451 | 0 | 35,868 | -3.875 | 4.969 | -3.875 | 0.199 |
+| `control128` | 84,043 | 4.39 | 19,814 | 20 | 19,173 | 3.390 | 6.540 | 3.390 | -0.527 |
 
-The `control128` run (`lbf_control` at 128 channels) is part of `make synth` but has not
-been run yet, so the control block has no measured figures.
+The `control128` row was taken on its own with `syn/run.sh control128 lbf_control 128`
+and `syn/report.py`, after the bank CRC was pipelined. It has no failing setup endpoint,
+and its worst hold slack is at SRAM macro inputs.
 
 ## Known issues
 
