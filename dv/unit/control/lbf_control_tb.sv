@@ -57,7 +57,7 @@ module lbf_control_tb;
   localparam int I_SELFTEST = 10;
   localparam logic [31:0] IRQ_ALL = 32'h7FF;
 
-  localparam int ARM_DELAY = 1321 + NUM_CHANNELS / 4;  // commit request to armed, cycles
+  localparam int ARM_DELAY = 1323 + NUM_CHANNELS / 4;  // commit request to armed, cycles
   localparam int MODEL_TAIL = 586;  // last block slot to packer done, periods
 
   // CLOCK, RESET AND TIME BASE
@@ -365,9 +365,15 @@ module lbf_control_tb;
   task automatic commit_and_check(input logic [31:0] expected, output logic [31:0] status);
     wr(A_CRC_EXPECTED, expected);
     wr(A_CTRL, 32'(1 << COMMIT) | (32'(freeze_model) << FREEZE));
+    wait_check(status);
+  endtask
+
+  // An idle sequencer swaps in the first armed cycle, which a poll may just catch.
+  task automatic wait_check(output logic [31:0] status);
     do begin
       read_status(status);
     end while (status[S_PENDING]);
+    if (status[S_ARMED]) read_status(status);
   endtask
 
   // A swap observed by the test moves the model.
