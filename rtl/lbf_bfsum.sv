@@ -43,32 +43,35 @@ module lbf_bfsum
   localparam int unsigned GROUPS = NUM_CHANNELS / 8;
 
   // TICK COPIES
-  // The tick is registered here from the ingest's next tick, once for the control logic and
-  // once per group of eight channels, so no single flop drives the enables of every lane.
-  // The keep attribute stops synthesis from merging the equal flops.
+  // The tick is kept here once for the control logic and once per group of eight channels,
+  // so no single flop drives the enables of every lane. Each copy toggles when the tick
+  // changes at the next edge. A plain load of the next tick would be the same logic in every
+  // copy, and synthesis merges such flops even under keep. The copies reset with the time
+  // base, so they equal it in every cycle.
   logic tick_q;
+  logic tick_change;
   logic [GROUPS-1:0] group_tick;
   logic tick;
   logic period_end;
 
-  (* keep *)
+  assign tick_change = tick_next_i ^ tb_i.tick;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tick_q <= 1'b0;
     end else begin
-      tick_q <= tick_next_i;
+      tick_q <= tick_q ^ tick_change;
     end
   end
 
   for (genvar g = 0; g < GROUPS; g++) begin : gen_tick
     logic tick_copy_q;
 
-    (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         tick_copy_q <= 1'b0;
       end else begin
-        tick_copy_q <= tick_next_i;
+        tick_copy_q <= tick_copy_q ^ tick_change;
       end
     end
 

@@ -27,25 +27,36 @@ module lbf_chbuf
   localparam int unsigned NUM_GROUPS = NUM_CHANNELS / GROUP_SIZE;
   localparam int unsigned GROUP_INDEX_W = $clog2(GROUP_SIZE);
 
-  // TICK COPY
-  // The control logic and every group register their own tick from the ingest's next tick.
-  // The keep attribute stops synthesis from merging the equal flops.
+  // TICK AND PERIOD COPIES
+  // The control logic and every group keep their own copies of the tick and the period and
+  // toggle the bits that change at the next edge. A plain load of the next value would be
+  // the same logic in every copy, and synthesis merges such flops even under keep. The
+  // copies reset with the time base, so they equal it in every cycle.
   logic tick_q;
+  logic tick_change;
+  logic phase1_q;
+  logic started_q;
+  logic period_advance;
+  logic [PERIOD_W-1:0] period_change;
+  logic [GROUP_INDEX_W-1:0] slot_index_q;
 
-  (* keep *)
+  assign tick_change = tick_next_i ^ tb_i.tick;
+  assign period_advance = tick_next_i && !tb_i.tick && started_q;
+  assign period_change = period_advance ? tb_i.period ^ (tb_i.period + 1'b1) : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tick_q <= 1'b0;
+      slot_index_q <= '0;
     end else begin
-      tick_q <= tick_next_i;
+      tick_q <= tick_q ^ tick_change;
+      slot_index_q <= slot_index_q ^ period_change[GROUP_INDEX_W-1:0];
     end
   end
 
   // PHASE AND HISTORY
   // The history counts periods since period 0 and saturates at the buffer depth, so
   // positions from before period 0 are never readable.
-  logic phase1_q;
-  logic started_q;
   logic [BUF_ADDR_W:0] history_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -75,7 +86,7 @@ module lbf_chbuf
 
   assign fill_rise = tick_q && dg_fill_i && !fill_q;
   assign active = dg_valid_i || dg_fill_i;
-  assign slot_onehot = GROUP_SIZE'(1) << tb_i.period[GROUP_INDEX_W-1:0];
+  assign slot_onehot = GROUP_SIZE'(1) << slot_index_q;
   assign restart = restart_pending_q | {GROUP_SIZE{fill_rise}};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -120,10 +131,12 @@ module lbf_chbuf
     lbf_chbuf_group u_group (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .tick_next_i      (tick_next_i),
+        .tb_tick_i        (tb_i.tick),
+        .tb_period_i      (tb_i.period),
+        .tick_change_i    (tick_change),
         .phase1_i         (phase1_q),
         .gather_i         (gather),
-        .period_i         (tb_i.period),
+        .period_change_i  (period_change),
         .history_i        (history_q),
         .sample_valid_i   (sample_valid_i),
         .sample_position_i(sample_period_i[BUF_ADDR_W-1:0]),
@@ -157,6 +170,7 @@ module lbf_chbuf
 
   // ASSERTIONS
   `LBF_ASSERT(a_tick_copy, tick_q == tb_i.tick)
+  `LBF_ASSERT(a_period_copy, slot_index_q == tb_i.period[GROUP_INDEX_W-1:0])
   `LBF_ASSERT(a_sample_on_tick, sample_valid_i |-> tb_i.tick)
   `LBF_ASSERT(a_sample_position, sample_valid_i |-> sample_period_i == tb_i.period - 1'b1)
   `LBF_ASSERT(a_sample_every_period, (tb_i.tick && started_q) |-> sample_valid_i)

@@ -6,10 +6,12 @@ module lbf_chbuf_group
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic tick_next_i,
+    input logic tb_tick_i,  // time base, for the copy checks only
+    input logic [PERIOD_W-1:0] tb_period_i,
+    input logic tick_change_i,  // the tick changes at the next edge
     input logic phase1_i,
     input logic gather_i,  // phase-1 cycle with a base to serve
-    input logic [PERIOD_W-1:0] period_i,
+    input logic [PERIOD_W-1:0] period_change_i,  // period bits that change at the next edge
     input logic [BUF_ADDR_W:0] history_i,
     input logic sample_valid_i,
     input logic [BUF_ADDR_W-1:0] sample_position_i,
@@ -34,19 +36,21 @@ module lbf_chbuf_group
   localparam int unsigned NEXT_W = BUF_ADDR_W + 1;
   localparam logic signed [NEXT_W-1:0] FETCH_LEAD = NEXT_W'(2 * WINDOW_LEN);  // base to next row
 
-  // TICK COPY
-  // Each group registers its own tick from the ingest's next tick, so the ingest's tick flop
-  // does not drive the enables of every group. The keep attribute stops synthesis from
-  // merging the equal flops.
+  // TICK AND PERIOD COPIES
+  // The group keeps its own tick and period, so the time base drives no group logic. Each
+  // copy toggles the bits that change at the next edge, which keeps it from being merged
+  // with the other groups' copies.
   logic tick_q;
   logic tick;
+  logic [PERIOD_W-1:0] period_q;
 
-  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tick_q <= 1'b0;
+      tick_q   <= 1'b0;
+      period_q <= '0;
     end else begin
-      tick_q <= tick_next_i;
+      tick_q   <= tick_q ^ tick_change_i;
+      period_q <= period_q ^ period_change_i;
     end
   end
 
@@ -115,7 +119,7 @@ module lbf_chbuf_group
   logic [PERIOD_W-1:0] written_age;
   logic fetch;
 
-  assign slot_index = period_i[GROUP_INDEX_W-1:0];
+  assign slot_index = period_q[GROUP_INDEX_W-1:0];
   assign slot_base = base_i[slot_index];
   assign restart_lead = -signed'(NEXT_W'(LANE_W'(slot_base[LANE_W-1:0] - slot_index)));
   assign next_lead = signed'(next[slot_index] - slot_base[NEXT_W-1:0]);
@@ -124,7 +128,7 @@ module lbf_chbuf_group
   assign row_start = slot_base[NEXT_W-1:0] + restart_lead;
   assign fetch_next = slot_restart ? row_start : next[slot_index];
   assign lead = slot_restart ? restart_lead : next_lead;
-  assign written_age = period_i - slot_base - {{(PERIOD_W - NEXT_W) {lead[NEXT_W-1]}}, lead};
+  assign written_age = period_q - slot_base - {{(PERIOD_W - NEXT_W) {lead[NEXT_W-1]}}, lead};
   assign fetch = tick && active_i && !written_age[PERIOD_W-1] && written_age >= ROW_LEN &&
       (slot_restart || valid_rows[slot_index] != 2'd3 || lead <= FETCH_LEAD);
 
@@ -221,7 +225,7 @@ module lbf_chbuf_group
         .phase1_i        (phase1_i),
         .gather_i        (gather_i),
         .base_i          (base_i[i]),
-        .period_i        (period_i),
+        .period_i        (period_q),
         .history_i       (history_i),
         .update_i        (update),
         .update_fetch_i  (update && pending_fetch_q),
@@ -237,6 +241,8 @@ module lbf_chbuf_group
   end
 
   // ASSERTIONS
+  `LBF_ASSERT(a_tick_copy, tick_q == tb_tick_i)
+  `LBF_ASSERT(a_period_copy, period_q == tb_period_i)
   `LBF_ASSERT(a_write_in_tick, sample_valid_i |-> tick)
   `LBF_ASSERT(a_read_in_phase1, (ram_req && !ram_we) |-> !tick)
   `LBF_ASSERT(a_write_slot_owner, sample_valid_i |-> write_index == slot_index)

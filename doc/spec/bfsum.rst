@@ -221,11 +221,13 @@ in its first cycle and the eight partial sums, the rounding and the saturation i
 second. The four sums are registered together in period P + 3 and delayed to period
 P + FE_LEAD.
 
-The unit registers the tick from ``tick_next_i`` once for its control logic and once per
-group of eight channels. Each copy drives the input capture, the beam select and the
-contribution registers of its eight channels only, instead of one flop driving every
-lane. The copies carry the ``keep`` attribute so that synthesis does not merge the equal
-flops, and an assertion checks that each copy equals ``tb_i.tick``.
+The unit keeps a copy of the tick once for its control logic and once per group of eight
+channels. Each copy drives the input capture, the beam select and the contribution
+registers of its eight channels only, instead of one flop driving every lane. Each copy
+toggles when ``tick_next_i`` differs from ``tb_i.tick``, because synthesis merges copies
+that load ``tick_next_i`` even with the ``keep`` attribute. The copies are reset to zero
+and rely on the time base being reset with the unit, and an assertion checks that each
+copy equals ``tb_i.tick``.
 
 Flops
 -----

@@ -170,14 +170,18 @@ Why the bounds hold
 * Rate. A base advances at most 8 positions between two slots of its channel, and one
   fetched row per slot moves the window by 8, so the window never falls behind.
 
-Tick copies
------------
+Tick and period copies
+----------------------
 
-The control logic and every SRAM group register the tick from ``tick_next_i``, so each
-copy equals ``tb_i.tick`` in every cycle and the ingest's tick flop drives only these
-copies. The copies carry the ``keep`` attribute so that synthesis does not merge the equal
-flops back into one driver of every group. An assertion checks that each copy equals
-``tb_i.tick``.
+The control logic and every SRAM group keep their own copies of the tick and the period,
+so the time base drives only these copies. The control logic keeps the three slot bits of
+the period, and every group keeps the whole period for its slot, its fetch rule and the
+readable range of its channels. A tick copy toggles when ``tick_next_i`` differs from
+``tb_i.tick``, and a period copy toggles the bits that change when the period advances
+into the next tick cycle, so each copy equals the time base in every cycle. A plain load of the next
+value would be the same logic in every copy, and synthesis merges such flops even with
+the ``keep`` attribute. The copies are reset to zero and rely on the time base being reset
+with the unit. Assertions check that each copy equals the time base.
 
 Flops
 -----
@@ -205,20 +209,22 @@ At 128 channels the unit has these flops per channel:
 The staging register and the three rows alone are 372 bits, 47,616 flops at 128
 channels, which is the window and staging budget of the architecture. The 16 further bits
 per channel locate the rows and select the window, and each group adds about 30 bits of
-fetch and tick state. The 128-channel synthesis run of ``make synth`` counts 50,186 flops,
-5% over the budget.
+fetch and tick state and its 32-bit period copy. The 128-channel synthesis run of ``make
+synth`` counted 50,186 flops, 5% over the budget, before the period copies, which add 515
+flops (16 x 32 and the three slot bits) and have not been synthesized yet.
 Fewer rows would not keep the window full, because a base can advance 8 positions
 between two slots of its channel.
 
 Timing
 ------
 
-The 128-channel synthesis run of ``make synth`` at the slow corner has 4.579 ns of slack
-between flops and 7.401 ns to the outputs. It still fails from the input ``tb_i.period``
-by 3.997 ns, on 144 endpoints: the slot index from the period bits selects the slot's base
-and feeds the fetch decision into the pending registers of every group, after the input
-budget of 30% of the period. This path is open. The fix we intend is a registered copy of
-the period per group, loaded one cycle ahead like the tick copies.
+The 128-channel synthesis run of ``make synth`` at the slow corner had 4.579 ns of slack
+between flops and 7.401 ns to the outputs. It failed from the input ``tb_i.period`` by
+3.997 ns, on 144 endpoints, where the slot index from the period bits selected the slot's
+base and fed the fetch decision into the pending registers of every group after the input
+budget of 30% of the period. The period copies above take the input out of these paths,
+so that it only feeds the increment and the toggle of the copies. The synthesis run has
+not been repeated since.
 
 Reset
 -----
