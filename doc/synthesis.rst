@@ -134,11 +134,12 @@ net would dominate every recovery check. A flop's asynchronous reset is therefor
 by ``make synth``.
 
 The figures are estimates before placement. Wires add delay beyond the wire load, and
-the gates keep the sizes ABC chose. Under the Liberty limits alone, ``repair_design``
-without placement left nets of about 1,000 loads and more unbuffered (a time-base bit with
-1,288 tracker loads, about 50 ns), so the SDC limits the fanout to 16 and every such net
-gets a tree. A failing path is still read with its fanout column before the RTL is
-changed.
+the gates keep the sizes ABC chose. ``repair_design`` without placement also
+leaves nets of about 1,000 loads and more unbuffered. In the 128-channel runs a timebase
+bit keeps 1,288 tracker loads and a net of the aperture unit 1,024 pair inputs (about
+50 ns). Both effects show as failing paths that
+start at a high-fanout net and are not logic depth, so the failing paths of each run are
+read with their fanout column before the RTL is changed.
 The hold figures include the hold times of the SRAM macro inputs, which the layout flow
 repairs with delay cells.
 

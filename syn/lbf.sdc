@@ -25,7 +25,3 @@ set_output_delay -max $output_delay_max -clock $clk_name [all_outputs]
 set_output_delay -min $output_delay_min -clock $clk_name [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.01 [all_outputs]
-
-# DESIGN RULES
-# Nets of a thousand loads and more stay unbuffered under the Liberty limits alone.
-set_max_fanout 16 [current_design]
