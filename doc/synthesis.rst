@@ -71,9 +71,7 @@ constraints and ``report.py`` the table.
   at the clock period, with a ``sg13g2_buf_4`` driver and a 6 fF load, so ABC buffers
   high-fanout nets and sizes gates inside each module. Constants become tie cells.
 * ABC sees one module at a time, so it cannot buffer a net that crosses a module
-  boundary, and inside a module it buffers a high-fanout net as a chain of small
-  buffers. OpenROAD reads the netlist flat, removes the buffers ABC inserted
-  (``remove_buffers``, as the layout flow does at floorplan), buffers the ports (``buffer_ports``) and
+  boundary. OpenROAD reads the netlist flat, buffers the ports (``buffer_ports``) and
   repairs fanout, slew and capacitance with ``repair_design``, without placement and with
   the Liberty wire load. This stands in for the buffer trees of the layout flow.
 * ``sg13g2_lgcp_1``, ``sg13g2_sighold``, ``sg13g2_slgcp_1`` and ``sg13g2_dfrbp_2`` are
@@ -133,8 +131,10 @@ because the reset tree is built by the layout flow, and before that the unbuffer
 net would dominate every recovery check. A flop's asynchronous reset is therefore not timed
 by ``make synth``.
 
-The figures are estimates before placement. Wires add delay beyond the wire load, and
-the gates keep the sizes ABC chose. ``repair_design`` without placement also
+The figures are estimates before placement. Wires add delay beyond the wire load. ABC
+buffers a high-fanout net inside a module as a chain of small buffers rather than a tree,
+so a path that starts at such a net is several nanoseconds slower than it would be after
+layout, and the gates keep the sizes ABC chose. ``repair_design`` without placement also
 leaves nets of about 1,000 loads and more unbuffered. In the 128-channel runs a timebase
 bit keeps 1,288 tracker loads and a net of the aperture unit 1,024 pair inputs (about
 50 ns). Both effects show as failing paths that

@@ -19,9 +19,6 @@ set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
 
 # Buffer trees stand in for the ones the layout flow builds, so that a net crossing a
 # module boundary is timed with a realistic slew. Sizes and logic are left as mapped.
-# ABC buffers a high-fanout net of one module as a chain of small buffers, so its buffers
-# are removed first and every tree is rebuilt here, as the layout flow does at floorplan.
-remove_buffers
 buffer_ports -inputs -outputs
 repair_design
 write_verilog $out/netlist_buffered.v
