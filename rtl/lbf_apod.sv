@@ -85,17 +85,22 @@ module lbf_apod
   logic unused_fields;
   assign unused_fields = ^{desc.num_blocks, desc.generation, desc.line_index};
 
-  // The bank and descriptor of a line are stable long before its initializer starts.
+  // The bank and descriptor of a line are stable long before its initializer starts. The
+  // line table and the element select take the registered bank, because the bank selects
+  // several thousand bits at 128 channels.
+  logic [0:0] bank_q;
   logic uniform_q;
   logic [AP_SLOPE_W-1:0] slope_q;
   logic [AP_RES_W-1:0] start_width_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      bank_q <= '0;
       uniform_q <= 1'b0;
       slope_q <= '0;
       start_width_q <= '0;
     end else begin
+      bank_q <= bank;
       uniform_q <= uniform;
       slope_q <= slope;
       start_width_q <= AP_RES_W'(bank_regs_i[bank].start_depth) * AP_RES_W'(slope);
@@ -158,7 +163,6 @@ module lbf_apod
   logic [AP_PHASE_W-1:0] read_phase_q;
   logic [AP_PHASES-1:0] refresh_first_q;
   logic [AP_PHASES-1:0] refresh_second_q;
-  logic [AP_PHASES-1:0] enter_second_allowed;
 
   always_comb begin
     read_window = cur_valid_q && offset_next + EARLY_READS < num_samples + EARLY_READS;
@@ -187,8 +191,6 @@ module lbf_apod
     else refreshed_second_q <= refresh_second_q;
   end
 
-  assign enter_second_allowed = tick ? ~refreshed_second_q : '0;
-
   // All weight registers are cleared in the tick cycle of period P0 - 8, after the flags of
   // sample 0 have settled and before the first refresh.
   localparam logic [PERIOD_W-1:0] CLEAR_LEAD = PERIOD_W'(8);
@@ -207,15 +209,16 @@ module lbf_apod
   logic [APOD_W-1:0] line_table[APOD_TABLE_LEN];
 
   always_comb begin
-    line_table = apod_i[bank];
-    if (uniform) line_table[APOD_TABLE_LEN-1] = UNIT_WEIGHT;
+    line_table = apod_i[bank_q];
+    if (uniform_q) line_table[APOD_TABLE_LEN-1] = UNIT_WEIGHT;
   end
 
   // APERTURE WIDTH
-  // W(n + 1) and W(n + 2) in period P0 + n, for the first and the second beam.
+  // W(n + 1) and W(n + 2) in period P0 + n, for the first and the second beam. Both
+  // registers go to every datapath pair, which selects with its own tick copy, so that no
+  // gate drives the width to all pairs.
   logic [AP_RES_W-1:0] width_q;
   logic [AP_RES_W-1:0] width_second_q;
-  logic [AP_RES_W-1:0] width;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -230,8 +233,6 @@ module lbf_apod
     end
   end
 
-  assign width = tick ? width_q : width_second_q;
-
   // LINE INITIALIZER
   logic init_busy;
   logic init_write;
@@ -245,7 +246,7 @@ module lbf_apod
       .rst_ni       (rst_ni),
       .start_i      (init_start_q),
       .uniform_i    (uniform_q),
-      .elem_i       (elem_i[bank]),
+      .elem_i       (elem_i[bank_q]),
       .beam_i       (desc.entry.beam),
       .width_i      (start_width_q),
       .slope_i      (slope_q),
@@ -274,21 +275,22 @@ module lbf_apod
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_channel
     for (genvar h = 0; h < 2; h++) begin : gen_pair
       lbf_apod_pair u_pair (
-          .clk_i       (clk_i),
-          .rst_ni      (rst_ni),
-          .tick_change_i(tick_change),
-          .step_i      (step_q),
-          .width_i     (width),
-          .slope_i     (slope_q),
-          .load_i      (init_write && init_pair == PAIR_W'(2 * c + h)),
-          .load_state_i(init_state),
-          .present_i   (present_q),
-          .dead_i      (dead[c]),
-          .tick_o      (pair_tick[2*c+h]),
-          .index_o     (pair_index[2*c+h]),
-          .flag_o      (pair_flag[2*c+h]),
-          .next_flag_o (pair_next_flag[2*c+h]),
-          .hold_flag_o (pair_hold_flag[2*c+h])
+          .clk_i         (clk_i),
+          .rst_ni        (rst_ni),
+          .tick_change_i (tick_change),
+          .step_i        (step_q),
+          .width_first_i (width_q),
+          .width_second_i(width_second_q),
+          .slope_i       (slope_q),
+          .load_i        (init_write && init_pair == PAIR_W'(2 * c + h)),
+          .load_state_i  (init_state),
+          .present_i     (present_q),
+          .dead_i        (dead[c]),
+          .tick_o        (pair_tick[2*c+h]),
+          .index_o       (pair_index[2*c+h]),
+          .flag_o        (pair_flag[2*c+h]),
+          .next_flag_o   (pair_next_flag[2*c+h]),
+          .hold_flag_o   (pair_hold_flag[2*c+h])
       );
 
       assign ap_active_o[c][2*h+:2] = pair_flag[2*c+h];
@@ -300,20 +302,20 @@ module lbf_apod
     logic [APOD_W-1:0] weight[AP_PHASES][2];
 
     lbf_apod_lookup u_lookup (
-        .clk_i                 (clk_i),
-        .rst_ni                (rst_ni),
-        .tick_i                (pair_tick[AP_PHASES*u]),
-        .clear_i               (clear_q),
-        .read_phase_i          (read_phase_q),
-        .refresh_first_i       (refresh_first_q),
-        .refresh_second_i      (refresh_second_q),
-        .enter_second_allowed_i(enter_second_allowed),
-        .table_i               (line_table),
-        .index_i               (pair_index[AP_PHASES*u+:AP_PHASES]),
-        .flag_i                (pair_flag[AP_PHASES*u+:AP_PHASES]),
-        .next_flag_i           (pair_next_flag[AP_PHASES*u+:AP_PHASES]),
-        .hold_flag_i           (pair_hold_flag[AP_PHASES*u+:AP_PHASES]),
-        .weight_o              (weight)
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .tick_i            (pair_tick[AP_PHASES*u]),
+        .clear_i           (clear_q),
+        .read_phase_i      (read_phase_q),
+        .refresh_first_i   (refresh_first_q),
+        .refresh_second_i  (refresh_second_q),
+        .refreshed_second_i(refreshed_second_q),
+        .table_i           (line_table),
+        .index_i           (pair_index[AP_PHASES*u+:AP_PHASES]),
+        .flag_i            (pair_flag[AP_PHASES*u+:AP_PHASES]),
+        .next_flag_i       (pair_next_flag[AP_PHASES*u+:AP_PHASES]),
+        .hold_flag_i       (pair_hold_flag[AP_PHASES*u+:AP_PHASES]),
+        .weight_o          (weight)
     );
 
     for (genvar j = 0; j < AP_PHASES; j++) begin : gen_beams
@@ -347,5 +349,7 @@ module lbf_apod
   `LBF_ASSERT(a_flags_in_their_cycle, present_q |-> !tick)
   `LBF_ASSERT(a_no_read_in_init, |{refresh_first_q, refresh_second_q} |-> !init_busy && !init_write)
   `LBF_ASSERT(a_no_clear_in_init, clear_q |-> !init_busy && !init_write)
+  `LBF_ASSERT(a_bank_settled,
+              init_start_q || init_busy || |{refresh_first_q, refresh_second_q} |-> bank_q == bank)
 
 endmodule

@@ -7,7 +7,8 @@ module lbf_apod_pair
     input logic rst_ni,
     input logic tick_change_i,  // the tick changes at the next edge
     input logic step_i,
-    input logic [AP_RES_W-1:0] width_i,
+    input logic [AP_RES_W-1:0] width_first_i,
+    input logic [AP_RES_W-1:0] width_second_i,
     input logic [AP_SLOPE_W-1:0] slope_i,
     input logic load_i,
     input lbf_ap_state_t load_state_i[2],
@@ -50,8 +51,10 @@ module lbf_apod_pair
   logic signed [CALC_W-1:0] drop_one;
   logic signed [CALC_W-1:0] drop_two;
   logic stay_outside;
+  logic [AP_RES_W-1:0] width;
 
   assign current = state_q[!tick_q];
+  assign width   = tick_q ? width_first_i : width_second_i;
 
   always_comb begin
     at_edge = current.index == AP_EDGE;
@@ -59,8 +62,8 @@ module lbf_apod_pair
     stay_outside = at_edge && beyond > 0;
     if (at_edge) keep = beyond <<< 6;
     else keep = signed'(CALC_W'(current.residual)) - signed'(CALC_W'(current.scaled));
-    drop_one = keep + signed'(CALC_W'(width_i));
-    drop_two = keep + signed'(CALC_W'(width_i) << 1);
+    drop_one = keep + signed'(CALC_W'(width));
+    drop_two = keep + signed'(CALC_W'(width) << 1);
 
     next = current;
     if (stay_outside) begin
@@ -114,7 +117,7 @@ module lbf_apod_pair
 
   // ASSERTIONS
   `LBF_ASSERT(a_drop_at_most_two, step_i && !stay_outside && drop_one < 0 |-> drop_two >= 0)
-  `LBF_ASSERT(a_residual_below_width, step_i && next.index != AP_EDGE |-> next.residual < width_i)
+  `LBF_ASSERT(a_residual_below_width, step_i && next.index != AP_EDGE |-> next.residual < width)
   `LBF_ASSERT(a_first_stays_active, present_i && flag_o[0] |-> next_flag_o)
   `LBF_ASSERT(a_second_stays_active, present_i && flag_o[1] |-> hold_flag_o)
 

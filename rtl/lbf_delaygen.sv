@@ -86,6 +86,7 @@ module lbf_delaygen
   logic signed [DELAY_W-1:0] offset0_q;  // T + 8 R0
   logic signed [REL_W-1:0] rel_q;  // period relative to sample 0
   lbf_bank_e line_bank;
+  lbf_bank_e line_bank_q;  // registered, as it selects the whole element table
   lbf_beam_geom_t [NUM_BEAMS-1:0] line_beam;
   logic [DEPTH_W-1:0] start_depth;
   logic signed [REL_W-1:0] rel_next;
@@ -94,6 +95,11 @@ module lbf_delaygen
   logic [INDEX_W-1:0] index_next;
   logic step;
   logic init_start_q;
+  logic step_q;
+  logic active_next;
+  logic signed [REL_W-1:0] rel_after;
+  logic [NSAMP_W-1:0] samples_after;
+  logic step_next;
   logic finish;
 
   assign line_bank = desc_i[slot_q].bank;
@@ -128,12 +134,28 @@ module lbf_delaygen
     end
   end
 
+  // The step flag of the coming cycle is registered, because it reaches every tracker.
+  always_comb begin
+    active_next   = start || (active_q && !finish);
+    samples_after = start ? pending_samples : samples_q;
+    if (start) rel_after = -REL_W'(INIT_LEAD);
+    else if (active_q && !tick_q && !finish) rel_after = rel_next;
+    else rel_after = rel_q;
+    step_next = active_next && rel_after >= -1 && rel_after <= signed'(REL_W'(samples_after)) - 3;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) step_q <= 1'b0;
+    else step_q <= step_next;
+  end
+
   always_ff @(posedge clk_i) begin
     if (start) begin
       base_term_q[0] <= pending_fire - PERIOD_W'(3);
       base_term_q[1] <= pending_fire - PERIOD_W'(3) - PERIOD_W'(1 << (PERIOD_W / 2));
       base_term_q[2] <= pending_fire - PERIOD_W'(3) + PERIOD_W'(1 << (PERIOD_W / 2));
       samples_q <= pending_samples;
+      line_bank_q <= pending_bank;
       depth_q <= start_depth;
       offset0_q <= DELAY_W'(pending_t0) + signed'(DELAY_W'(start_depth) << 3);
     end
@@ -172,7 +194,7 @@ module lbf_delaygen
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (init_start_q),
-      .bank_i       (line_bank),
+      .bank_i       (line_bank_q),
       .beam_i       (line_beam),
       .depth_i      (depth_q),
       .delay_term_i (offset0_q),
@@ -203,7 +225,7 @@ module lbf_delaygen
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .tick_change_i    (tick_change),
-        .step_i           (step),
+        .step_i           (step_q),
         .depth_term_i     (depth_term_q),
         .delay_term_i     (delay_term_q),
         .next_delay_term_i(next_delay_term_q),
@@ -311,6 +333,8 @@ module lbf_delaygen
   // ASSERTIONS
   `LBF_ASSERT(a_tick_copy, tick_q == tb_i.tick)
   `LBF_ASSERT(a_load_ahead, load_q == load)
+  `LBF_ASSERT(a_step_ahead, step_q == step)
+  `LBF_ASSERT(a_line_bank, active_q |-> line_bank_q == line_bank)
   `LBF_ASSERT(a_valid_tick, dg_valid_o |-> tick_q)
   `LBF_ASSERT(a_fill_tick, dg_fill_o |-> tick_q)
   `LBF_ASSERT(a_fill_or_valid, !(dg_fill_o && dg_valid_o))

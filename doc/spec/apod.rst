@@ -305,10 +305,10 @@ The table counts the flops of the RTL per channel-beam and at 128 channels.
      - 1,233
    * - schedule and line queue
      - 
-     - 149
+     - 150
    * - whole unit
      - 77
-     - 40,806
+     - 40,807
 
 Every field of the state is as narrow as its range allows for any legal bank. The
 residual e is below W(n) inside the aperture, and W(n) = R A reaches 2^29.6 at the
@@ -347,9 +347,15 @@ lookup unit takes the copy of its phase 0 pair, so no flop drives the tick to mo
 one pair and one lookup unit. As in the delay generator, each copy is a flop reset to 0
 that toggles when ``tick_next_i`` differs from ``tb_i.tick``, so that synthesis cannot
 merge the copies. The two tick ports drive one gate per copy, 2 ``NUM_CHANNELS`` + 1 in
-all. A copy
-equals ``tb_i.tick`` only if the tick register leaves reset low together with the unit,
-as the ingest's does, and an assertion checks this in every cycle.
+all. A copy equals ``tb_i.tick`` only if the tick register leaves reset low together with
+the unit, as the ingest's does, and an assertion checks this in every cycle.
+
+Every select that the tick makes for the datapaths is made with these copies. Both width
+registers, W(n + 1) and W(n + 2), go to every pair, which picks the one of its stepping
+beam, and a lookup unit forms the entry enable of the second beam from its own copy. The
+line's bank is registered before it selects the window table and the element table, so
+that the nets with thousands of loads at 128 channels (the width, the slope and the bank)
+are all driven by flops.
 
 Reset
 -----

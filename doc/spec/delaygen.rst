@@ -392,7 +392,11 @@ fault bit and P from its state rather than from stage registers.
 
 The enable of the output registers (8,192 flops at 128 channels) is registered in the
 tick cycle, because the line state that decides it does not change between the tick
-cycle and the second cycle of a period.
+cycle and the second cycle of a period. The step flag of every tracker is registered a
+cycle ahead from the next line state, and the common terms of the step are registers.
+The line's bank, which selects the whole element table in the initializer, is registered
+at the line start. Every net that reaches all trackers, all output registers or the
+element table is thus driven by a flop.
 
 A copy equals ``tb_i.tick`` only if the tick register leaves reset low together with the
 unit, as the ingest's does. An assertion checks this in every cycle.
@@ -420,19 +424,19 @@ channel-beams). A tracker datapath holds two channel-beams.
      - 8,192
    * - line control and enable
      - 
-     - 210
+     - 213
    * - line initializer with four roots
      - 
      - 4,050
    * - delay generator
      - 122
-     - 66,724
+     - 66,727
    * - aperture unit (aperture section)
      - 77
-     - 40,806
+     - 40,807
    * - both units
      - 199
-     - 107,530
+     - 107,534
 
 The architecture plans about 100 state bits per channel-beam and about 70k flops for the
 trackers and the aperture state together. The tracker state alone fits, at 82 bits. We
