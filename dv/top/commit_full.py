@@ -10,7 +10,7 @@ K = 32  # CAS_K_MAX, the longest time the shadow stays busy after a swap
 FIRST = 100
 LINES = (255, 37, 128, 201, 0)  # fired entries, spread over the whole scan table
 CHECK_BOUND = 1500  # cycles from a commit request to its result, full bank
-ARM_EXTRA = 261  # arming cycle X + R + 261 after the request's last access cycle X
+ARM_EXTRA = 263  # arming cycle X + R + 263 after the request's last access cycle X
 POLL_CYCLES = 3  # one register read every three cycles, back to back
 READBACK = 48  # shadow words read back before the first commit
 
