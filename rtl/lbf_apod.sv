@@ -163,6 +163,7 @@ module lbf_apod
   logic [AP_PHASE_W-1:0] read_phase_q;
   logic [AP_PHASES-1:0] refresh_first_q;
   logic [AP_PHASES-1:0] refresh_second_q;
+  logic [AP_PHASES-1:0] enter_second_allowed;
 
   always_comb begin
     read_window = cur_valid_q && offset_next + EARLY_READS < num_samples + EARLY_READS;
@@ -190,6 +191,8 @@ module lbf_apod
     if (!rst_ni) refreshed_second_q <= '0;
     else refreshed_second_q <= refresh_second_q;
   end
+
+  assign enter_second_allowed = tick ? ~refreshed_second_q : '0;
 
   // All weight registers are cleared in the tick cycle of period P0 - 8, after the flags of
   // sample 0 have settled and before the first refresh.
@@ -309,7 +312,7 @@ module lbf_apod
         .read_phase_i      (read_phase_q),
         .refresh_first_i   (refresh_first_q),
         .refresh_second_i  (refresh_second_q),
-        .refreshed_second_i(refreshed_second_q),
+        .enter_second_allowed_i(enter_second_allowed),
         .table_i           (line_table),
         .index_i           (pair_index[AP_PHASES*u+:AP_PHASES]),
         .flag_i            (pair_flag[AP_PHASES*u+:AP_PHASES]),

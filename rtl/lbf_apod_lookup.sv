@@ -10,7 +10,7 @@ module lbf_apod_lookup
     input logic [AP_PHASE_W-1:0] read_phase_i,
     input logic [AP_PHASES-1:0] refresh_first_i,
     input logic [AP_PHASES-1:0] refresh_second_i,
-    input logic [AP_PHASES-1:0] refreshed_second_i,
+    input logic [AP_PHASES-1:0] enter_second_allowed_i,
     input logic [APOD_W-1:0] table_i[APOD_TABLE_LEN],
     input logic [AP_INDEX_W-1:0] index_i[AP_PHASES],
     input logic [1:0] flag_i[AP_PHASES],
@@ -64,7 +64,7 @@ module lbf_apod_lookup
   for (genvar j = 0; j < AP_PHASES; j++) begin : gen_pair
     always_comb begin
       enter_first[j]  = read_second && next_flag_i[j] && !flag_i[j][0];
-      enter_second[j] = read_first && !refreshed_second_i[j] && hold_flag_i[j] && !flag_i[j][1];
+      enter_second[j] = enter_second_allowed_i[j] && hold_flag_i[j] && !flag_i[j][1];
       load_first[j]   = refresh_first_i[j] && flag_i[j][0] || enter_first[j];
       load_second[j]  = refresh_second_i[j] && hold_flag_i[j] || enter_second[j];
     end

@@ -350,12 +350,12 @@ merge the copies. The two tick ports drive one gate per copy, 2 ``NUM_CHANNELS``
 all. A copy equals ``tb_i.tick`` only if the tick register leaves reset low together with
 the unit, as the ingest's does, and an assertion checks this in every cycle.
 
-Every select that the tick makes for the datapaths is made with these copies. Both width
-registers, W(n + 1) and W(n + 2), go to every pair, which picks the one of its stepping
-beam, and a lookup unit forms the entry enable of the second beam from its own copy. The
-line's bank is registered before it selects the window table and the element table, so
-that the nets with thousands of loads at 128 channels (the width, the slope and the bank)
-are all driven by flops.
+Every select that the tick makes in the datapath pairs is made with these copies. Both
+width registers, W(n + 1) and W(n + 2), go to every pair, which picks the one of its
+stepping beam. The line's bank is registered before it selects the window table and the
+element table, so that the nets with thousands of loads at 128 channels (the width, the
+slope and the bank) are all driven by flops. The entry enable of the second beam is one
+gate per phase, with the 64 lookup units as its loads.
 
 Reset
 -----
