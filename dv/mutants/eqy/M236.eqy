@@ -7,13 +7,13 @@
 # compared as outputs and their outputs are free.
 
 [gold]
-read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_ddc_table_pkg.sv rtl/lbf_ddc_nco.sv rtl/lbf_ddc_mix.sv rtl/lbf_ddc_halfband.sv rtl/lbf_ddc.sv --blackboxed-module lbf_ddc_mix --blackboxed-module lbf_ddc_halfband --top lbf_ddc
+read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_ddc_table_pkg.sv rtl/lbf_ddc_nco.sv rtl/lbf_ddc_mix.sv rtl/lbf_sram_2p.sv rtl/lbf_ddc_halfband.sv rtl/lbf_ddc.sv --blackboxed-module lbf_ddc_mix --blackboxed-module lbf_ddc_halfband --top lbf_ddc
 prep -top lbf_ddc
 memory_map
 flatten
 
 [gate]
-read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_ddc_table_pkg.sv rtl/lbf_ddc_nco.sv rtl/lbf_ddc_mix.sv rtl/lbf_ddc_halfband.sv build/mutants/eqy/M236/lbf_ddc.sv --blackboxed-module lbf_ddc_mix --blackboxed-module lbf_ddc_halfband --top lbf_ddc
+read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_ddc_table_pkg.sv rtl/lbf_ddc_nco.sv rtl/lbf_ddc_mix.sv rtl/lbf_sram_2p.sv rtl/lbf_ddc_halfband.sv build/mutants/eqy/M236/lbf_ddc.sv --blackboxed-module lbf_ddc_mix --blackboxed-module lbf_ddc_halfband --top lbf_ddc
 prep -top lbf_ddc
 memory_map
 flatten
