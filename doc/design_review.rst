@@ -112,7 +112,9 @@ tests named here pass in ``make test``, and ``make formal`` runs the commit proo
      - The 16-channel build is far over the 40,000 cells that the layout flow takes whole.
      - medium
      - The layout runs unit by unit from one configuration.
-     - none yet: the layout flow is not set up
+     - none yet: the layout flow is not set up. ``make synth`` maps the 16-channel block
+       whole (``top16``) and times the units that scale with the channel count at 128
+       channels on their own; their cells, flops and slack are in the README
    * - R12
      - The window base from the beams' mean muted beam sets that fit one window.
      - low
@@ -126,7 +128,7 @@ tests named here pass in ``make test``, and ``make formal`` runs the commit proo
        channels, from one read port per two channels, with the aperture edge exact in
        every sample.
      - ``apod_unit``, ``apod_reset`` (refresh rule and edge entry), ``apod_unit_128`` in ``make regress``,
-       ``fe_random_1`` (random tables against the model), and 79,888 generic cells for the
+       ``fe_random_1`` (random tables against the model), and 79,952 generic cells for the
        lookup at 128 channels (``syn/apod_cells.ys``)
    * - R14
      - The decimator flushed between lines, which does not fit a one-sample gap.

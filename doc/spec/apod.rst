@@ -253,10 +253,7 @@ every four samples needs a quarter of the read ports.
 
 The sizes below are Yosys generic cells (``synth -noabc``) at 128 channels with the
 hierarchy kept, from ``syn/apod_cells.ys``. The window lookup is the 64 lookup units and
-the line table select, 79,952 cells in all. The lookup unit and the datapath pair were
-synthesized again on their own (the same ``synth -noabc``) after the tick copies were
-added, which cost the lookup unit one inverter. The whole-unit row is from the full run
-before that change.
+the line table select, 79,952 cells in all.
 
 .. list-table::
    :header-rows: 1
@@ -274,11 +271,11 @@ before that change.
      - 1,040
      - 0
    * - one datapath pair (recursion state, aperture flags and tick copy)
-     - 2,088
+     - 2,118
      - 122
    * - whole unit
-     - 647,261
-     - 40,549
+     - 655,491
+     - 40,807
 
 Flops
 -----
