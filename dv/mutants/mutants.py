@@ -681,7 +681,8 @@ class Bench:
         self.target.parent.mkdir(parents=True, exist_ok=True)
         log = self.target.parent / f"{self.target.name}.log"
         log.write_text("")
-        for _ in range(4):
+        # Verilator names one failing line per error, so every such line takes one more try.
+        for _ in range(len(self.rows) + 1):
             copy_tree(self.target)
             add_package(self.target, self.test)
             apply(self.target, self.rows, self.schema)

@@ -130,7 +130,7 @@ the stated size, unless another target is named.
 | Throughput | 8,192-sample lines at a PRI of 8,704, sink stalling 40% at decimation 2, nothing dropped or duplicated | 4 of 4 back-to-back lines complete and bit-exact, 16,384 of 16,384 I/Q samples, 512 taps, 128 channels, sink ready low in 39.9% of cycles | `top_throughput_128` |
 | Delay accuracy | every applied delay within 1/32 + 1/512 = 0.0332 sample of the geometric delay | worst 0.0316 sample over linear, steered to +-45 degrees, phased, convex and a 45-degree frame, full 8,192-sample lines, 128 channels | `fe_delay_linear128` (`make test`), `fe_delay_phased128`, `fe_delay_convex128`, `fe_frame45_128` (`make regress`) |
 | Numerical accuracy | 512-tap chirp matched filter, error power 66 dB below the peak of a full-scale echo | 16-bit I/Q against the double-precision chain from the captured beam sums: 90.6, 90.8 and 91.5 dB at decimation 2, 4 and 8 (16 channels), 89.9 dB at decimation 2 (128 channels, `make regress`). Back-end RTL at full-scale beam sums: 94.6, 93.3 and 94.0 dB | `top_accuracy_dec2`, `_dec4`, `_dec8`, `top_accuracy_128`, `ddc_accuracy` |
-| Reconfiguration latency | a full-bank commit takes effect by the second line boundary | second boundary at PRI_MIN with the request right after a swap (16 channels), first boundary at the target PRI (128 channels) | `top_commit_after_swap`, `top_commit_target_128`, `control_latency` |
+| Reconfiguration latency | a full-bank commit takes effect by the second line boundary | second boundary at PRI_MIN with the request right after a swap (16 channels, and a full bank of the largest image at 128 channels), first boundary at the target PRI (128 channels) | `top_commit_after_swap`, `top_commit_full_128`, `top_commit_target_128`, `control_latency` |
 
 Other results:
 
@@ -158,22 +158,25 @@ Other results:
 - The ramp checker reports no error on 128 clean lanes, and a stuck bit, a skipped and a
   repeated sample on their own lanes alone with the counts of the ingest rule
   (`top_ramp_clean_128`, `top_ramp_faults_128`).
-- Of the `make regress` runs, the 16-channel and reseeded ones (`fe_random_2`, `_3`,
-  `top_random_traffic_2` to `_4`, `ddc_lines_reseed`, `framer_identity_reseed`,
-  `packer_overrun_reseed`, `cascade_unit_reseed`, `top_cascade_random_2`, `_3`) pass on
-  this revision. The 128-channel ones were not run on it: the delay figures of
-  `fe_delay_phased128`, `fe_delay_convex128` and `fe_frame45_128` come from the delay
-  generator as it is, before the cascade and the self-test were wired in, and
-  `top_accuracy_128` ran on the new back end before the merge.
+- The `make regress` runs at 128 channels (`fe_delay_phased128`, `fe_delay_convex128`,
+  `fe_frame45_128`, `dg_unit128`, `top_accuracy_128`, `chbuf_unit_128`, `bfsum_unit_128`,
+  `apod_unit_128`) pass on this RTL, with the worst delay error 0.0316 sample and 89.9 dB
+  at 128 channels. REGRESS16
 - The SG13G2 SRAM macro models pass the channel-buffer, cascade and back-end accuracy
-  unit tests and a top-level unit-spectrum line (`chbuf_unit_16_macros`,
-  `cascade_unit_macros`, `ddc_accuracy_macros`,
-  `top_unit_spectrum_macros`).
+  unit tests, a top-level unit-spectrum line, a full-bank commit, a decimation-8 accuracy
+  line and two cascade lines (`chbuf_unit_16_macros`, `cascade_unit_macros`,
+  `ddc_accuracy_macros`, `top_unit_spectrum_macros`, `top_commit_full_macros`,
+  `top_accuracy_dec8_macros`, `top_cascade_two_chip_macros`,
+  `top_cascade_early_stale_macros`), and the alias-tone line in `make regress`
+  (`top_alias_tone_macros`).
+- A full bank of the largest image the interface allows is checked in 1,355 to 1,357
+  cycles from the request at 128 channels, against 1,355 in the control section and the
+  1,500-cycle bound, read through APB every third cycle (`top_commit_full_128`).
 - `make formal` proves by induction on an 8-channel control block that no line straddles
   two generations, that the scan entry comes from the descriptor's bank, that no swap
   happens during admission and that the shadow is never written while its lines are in
   flight.
-- The aperture lookup costs 79,888 generic cells at 128 channels (Yosys `synth -noabc`,
+- The aperture lookup costs 79,952 generic cells at 128 channels (Yosys `synth -noabc`,
   `syn/apod_cells.ys`).
 - `make mutants` draws at least six one-line faults per module file with a recorded seed
   (258 rows in `dv/mutants/table.tsv`) and runs them on schema copies of the RTL
@@ -267,78 +270,78 @@ Other results:
 ### Synthesis
 
 `make synth` maps to the SG13G2 cells and SRAM macros and times at 64 MHz at the slow
-corner (`doc/synthesis.rst`). The figures below were taken with its scripts run by run
-(`syn/run.sh`, then `syn/report.py`), on the RTL before the cascade, the self-test, the
-19-tap decimation and the staggered aperture refresh were added. Only `top16` has been
-taken again since (below). Cells and area are before the fanout repair, whose
-buffers are counted apart.
+corner (`doc/synthesis.rst`). The rows below are its runs (`syn/run.sh`, then
+`syn/report.py`), each taken on its own on the revision given, on a shared machine. A
+revision other than this tree's changed no file of that run's unit afterwards, except
+where the row says so. Cells and area are before the fanout repair, whose buffers are
+counted apart. `make synth` as a whole has not been run in one piece.
 
-| Run | Cells | Area (mm^2) | Flops | Macros | Repair buffers | Worst setup (ns) | Flop to flop (ns) | At a port (ns) | Worst hold (ns) |
-|---|---|---|---|---|---|---|---|---|---|
-| `top16` (`lbf_top`, 16 channels) | 967,418 | 20.32 | 101,922 | 51 | 4,187 | -11.468 | -11.468 | 3.270 | -0.799 |
-| `chbuf128` | 349,394 | 12.95 | 65,161 | 32 | 18,861 | -5.981 | 4.517 | -5.981 | -0.582 |
-| `delaygen128` | 1,101,602 | 13.95 | 68,258 | 0 | 21,842 | -4.877 | 0.388 | -4.877 | 0.223 |
-| `apod128` (earlier 64-to-1 lookup) | 689,519 | 10.59 | 44,630 | 0 | 24,586 | -54.012 | -46.409 | -54.012 | 0.223 |
-| `bfsum128` | 1,602,186 | 18.51 | 36,451 | 0 | 35,868 | -3.875 | 4.969 | -3.875 | 0.199 |
-| `control128` | 84,043 | 4.39 | 19,814 | 20 | 19,173 | 3.390 | 6.540 | 3.390 | -0.527 |
-
-The `control128` row was taken on its own with `syn/run.sh control128 lbf_control 128`
-and `syn/report.py`, after the bank CRC was pipelined. It has no failing setup endpoint,
-and its worst hold slack is at SRAM macro inputs.
-
-`top16` was run again on revision `5d167a3`, the current RTL apart from the cascade
-partner FIFO, which was still in flops (`make synth`'s scripts, one run, on a heavily
-loaded shared machine):
-
-| Run | Cells | Area (mm^2) | Flops | Macros | Repair buffers | Worst setup (ns) | Flop to flop (ns) | At a port (ns) | Worst hold (ns) | Yosys, repair, OpenSTA (min) |
+| Run | Revision | Cells | Area (mm^2) | Flops | Macros | Repair buffers | Worst setup (ns) | Flop to flop (ns) | At a port (ns) | Worst hold (ns) |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `top16` (`lbf_top`, 16 channels) | 1,047,861 | 22.15 | 127,712 | 51 | 4,811 | -11.359 | -11.359 | 2.600 | -0.799 | 62, 36, 3.4 |
+| `top16` (`lbf_top`, 16 channels) | `e424055` (before the last aperture entry-enable change) | 1,009,619 | 22.66 | 99,060 | 70 | 4,950 | -2.729 | -2.729 | 2.583 | -0.799 |
+| `chbuf128` | `de0f790` | 289,523 | 12.99 | 50,702 | 32 | 22,501 | -1.026 | 0.706 | -1.026 | -0.582 |
+DELAYGENROW
+APODROW
+| `bfsum128` | `de0f790` | 1,595,771 | 18.35 | 33,540 | 0 | 60,196 | -23.107 | -23.107 | 2.088 | 0.199 |
+| `backend128` | `1044ed1` | 180,355 | 4.27 | 17,316 | 15 | 3,183 | -2.700 | -2.700 | 2.197 | -0.657 |
+| `control128` | `be75eac` | 84,043 | 4.39 | 19,814 | 20 | 19,173 | 3.390 | 6.540 | 3.390 | -0.527 |
 
-Its failing setup endpoints (35,693, TNS -57,504 ns) start at the scan-table SRAM of the
-configuration bank and end in the 128-bit CRC-32 update (-11.36 ns), or start at the
-ingest's tick register and end in the back end's decimation stages (-3.40 ns), the
-aperture pairs (-3.15 ns) and the channel-buffer groups (-1.47 ns). OpenSTA took
-3.4 minutes with the path classes of `sta.tcl`, against 33 minutes with the earlier path
-groups. The table that `make synth` writes gives the git revision and RTL hash of every
-run and marks a run taken on other RTL than the tree's.
+The failing paths of each run, read from its path report:
+
+- `chbuf128`: the base input `dg_base_i` under the SDC's input budget of 30% of the
+  period into the fetch decision of every group. Flop to flop passes. In the block this
+  input comes from a register of the delay generator.
+- `bfsum128`: each tick copy of the beam sum, one per eight channels, drives 2,177 loads,
+  and the repair without placement leaves such a net unbuffered (23.0 ns on the copy's
+  output alone). The earlier run on the RTL before the tick copies, with the tick at a
+  port, had -3.875 ns at the port and +4.969 ns flop to flop.
+- APODTEXT
+- `backend128`: the tap select of a halfband stage, from the centre tag through the
+  16-slot ring multiplexer, which ABC buffers as a chain of 30 small buffers inside the
+  stage module.
+DELAYGENTEXT
+- `top16`: only the halfband tap select of the three back-end stages fails (1,168
+  endpoints, -2.73 ns). The bank CRC and the time-base paths of the earlier run (-11.4 and
+  -3.4 ns) pass.
 
 ## Known issues
 
-- Timing is not met. `make synth` shows a -11.4 ns path in the 16-channel block from the
-  scan-table SRAM of the configuration bank through the 128-bit CRC-32 update, and paths
-  of up to -3.4 ns from the ingest's tick register into the back end, the aperture and the
-  channel buffer, the time-base fanout. The 128-channel unit runs fail at their ports, where the SDC's input
-  budget meets unbuffered time-base nets of over 1,000 loads. No path has been pipelined
-  yet.
-- The `make synth` timing figures above were taken with the flow's scripts on the RTL as
-  it was before the cascade, the self-test, the 19-tap decimation and the staggered
-  aperture refresh were added, and have not been taken again since, except `top16`. The
-  path classes of the faster `sta.tcl` were checked against the earlier path groups on a
-  small netlist only, not on a full run, and no run of `make synth` as a whole has been
-  made. The cascade partner FIFO in a RAM has not been timed. The `apod128` row is the
-  earlier 64-to-1 lookup. The whole block at 128 channels is not synthesized, because its
-  fanout repair needs more memory than the 24 GB machine gives one run.
+- Timing is not met, after two rounds of fixes. Pipelined or moved to flops so far: the
+  bank CRC (a row register and a data stage, so `control128` passes with +3.4 ns), the
+  tick of the ingest (every unit that fans it out keeps its own copies), the channel
+  buffer's period bits, the aperture width and bank selects and the delay generator's
+  step. The runs still failing, with their best figures, are in the synthesis table:
+  `bfsum128` (-23.1 ns) and `apod128` (-12.4 ns on the revision before the last entry
+  enable change) at flops with 1,500 to 2,200 loads, which the repair without placement
+  leaves unbuffered; `backend128` (-2.7 ns) at an ABC buffer chain on the halfband tap
+  select; `chbuf128` (-1.0 ns) at an input under the SDC's budget. In the 16-channel block
+  (`top16`) only the halfband tap select fails (-2.7 ns). Whether a
+  placed buffer tree closes the high-fanout paths has not been shown. The hold slack is
+  negative at SRAM macro inputs, which the layout flow repairs with delay cells. The
+  whole block at 128 channels is not synthesized, because its fanout repair needs more
+  memory than the 24 GB machine gives one run.
 - There is no layout: `make pnr` is not set up.
-- The time of `.ci/run` is not measured since the proofs moved to their record and
-  `make test` and `make mutants` share one job budget. The CPU time of the 128-channel
-  model build, its simulations and the plain mutant reruns is not known, so neither the
-  40-minute aim on eight cores nor the 120-minute limit on two cores is shown to be met.
-  The proof record holds no tool version, so a new Yosys or EQY does not call for new
-  proofs.
-- Area is over the plan. Flops: channel buffer 65,161 against about 48k (the 96-bit output
-  window and a 32-bit row position per channel on top of the budgeted rows and staging),
-  delay trackers and aperture state about 99k against about 70k, beam sum 36,451. Storage
-  over 4,096 bits still in flops: about 13.3k bits of element, window, gain and
-  bank-register tables in the configuration bank at 128 channels.
-- The back end's halfband centre delays use 32 to 128 rows of 256-row two-port macros, 15
-  macros in all, because 256 rows is the smallest shape of the RAM wrappers. Yosys
-  `synth -noabc` of `lbf_ddc` alone counted 17,309 flops and 15 macros before the five
-  tick copies were added, against 36,773 flops with the delays in flops. The macros (about 1.3 mm^2 from their sizes) take
-  more area than the 19,464 flops they replace. The odd-tap rings stay in flops, 3,584 to
-  3,840 data bits per stage. The `backend128` run of `make synth` has not been taken.
-- The aperture lookup is 112 cells under its 80k-cell limit. A channel-beam's weight can
-  be up to three samples old, and one that enters the aperture takes the edge entry
-  until its next refresh, as the aperture section specifies.
+- Area is over the plan. Flops at 128 channels: channel buffer 50,702 (`chbuf128`)
+  against about 48k, 5% over, the reason in the channel-buffer section; delay generator
+  and aperture state 107,534 counted from the RTL (66,727 and 40,807) against about 70k,
+  the reasons in their sections (the tracker's two-stage pipeline, registered outputs and
+  the aperture's own recursion and held weights); beam sum 33,540 (`bfsum128`).
+- Storage. The configuration tables stay in flops, 13,312 bits for both banks at 128
+  channels, because each is at most 4,096 bits per bank and its readers take several
+  entries in one cycle (the control section gives the reason per table). The element table
+  could move to a RAM only if the line initializers of the delay generator and the
+  aperture read it through a port with one cycle of latency. The halfband delays of the
+  back end use 15 two-port macros of 256 rows for 32 to 128 rows, and the cascade FIFO of
+  64 words four 256-row macros, because 256 rows is the smallest shape the RAM wrappers
+  offer. The macros of the back end (about 1.3 mm^2 from their sizes) take more area than
+  the 19,464 flops they replace. The odd-tap rings of the halfbands stay in flops, 3,584 to
+  3,840 bits per stage.
+- The tick copies equal the tick only if the ingest's tick register and the unit leave
+  reset together, as they do in `lbf_top`. An assertion in each unit checks every copy.
+  The channel buffer's groups take two time-base ports that feed assertions only.
+- The aperture lookup is 48 cells under its 80k-cell limit. A channel-beam's weight can be
+  up to three samples old, and one that enters the aperture takes the edge entry until
+  its next refresh, as the aperture section specifies.
 - Coverage is not measured (`make coverage` is not set up).
 - The framer has no formal proof of "nothing lost or duplicated". Only the commit logic is
   proved.
