@@ -280,10 +280,10 @@ counted apart. `make synth` as a whole has not been run in one piece.
 |---|---|---|---|---|---|---|---|---|---|---|
 | `top16` (`lbf_top`, 16 channels) | `e424055` (before the last aperture entry-enable change) | 1,009,619 | 22.66 | 99,060 | 70 | 4,950 | -2.729 | -2.729 | 2.583 | -0.799 |
 | `chbuf128` | `de0f790` | 289,523 | 12.99 | 50,702 | 32 | 22,501 | -1.026 | 0.706 | -1.026 | -0.582 |
-DELAYGENROW
-APODROW
+| `delaygen128` | `e424055` | 1,104,290 | 13.94 | 66,727 | 0 | 22,730 | -5.212 | 0.141 | -5.212 | 0.223 |
+| `apod128` | `7892676` | 575,885 | 7.89 | 40,807 | 0 | 25,314 | -12.446 | -12.446 | -5.212 | 0.223 |
 | `bfsum128` | `de0f790` | 1,595,771 | 18.35 | 33,540 | 0 | 60,196 | -23.107 | -23.107 | 2.088 | 0.199 |
-| `backend128` | `1044ed1` | 180,355 | 4.27 | 17,316 | 15 | 3,183 | -2.700 | -2.700 | 2.197 | -0.657 |
+| `backend128` | `f89992d` | 180,355 | 4.27 | 17,316 | 15 | 3,183 | -2.700 | -2.700 | 2.197 | -0.657 |
 | `control128` | `be75eac` | 84,043 | 4.39 | 19,814 | 20 | 19,173 | 3.390 | 6.540 | 3.390 | -0.527 |
 
 The failing paths of each run, read from its path report:
@@ -295,11 +295,15 @@ The failing paths of each run, read from its path report:
   and the repair without placement leaves such a net unbuffered (23.0 ns on the copy's
   output alone). The earlier run on the RTL before the tick copies, with the tick at a
   port, had -3.875 ns at the port and +4.969 ns flop to flop.
-- APODTEXT
+- `apod128`: registers of the aperture unit that drive every datapath pair (about 1,550
+  loads each), which the repair without placement leaves unbuffered (16.3 ns on one
+  flop's output), and the `tick_next_i` input into the 257 tick copies (-5.2 ns).
 - `backend128`: the tap select of a halfband stage, from the centre tag through the
   16-slot ring multiplexer, which ABC buffers as a chain of 30 small buffers inside the
   stage module.
-DELAYGENTEXT
+- `delaygen128`: the input `tick_next_i`, under the input budget, into the 257 toggling
+  tick copies (-5.2 ns). Flop to flop passes (+0.14 ns). In the block this input is one
+  flop of the ingest, which also feeds the copies of the other units.
 - `top16`: only the halfband tap select of the three back-end stages fails (1,168
   endpoints, -2.73 ns). The bank CRC and the time-base paths of the earlier run (-11.4 and
   -3.4 ns) pass.
@@ -311,10 +315,9 @@ DELAYGENTEXT
   tick of the ingest (every unit that fans it out keeps its own copies), the channel
   buffer's period bits, the aperture width and bank selects and the delay generator's
   step. The runs still failing, with their best figures, are in the synthesis table:
-  `bfsum128` (-23.1 ns) and `apod128` (-12.4 ns on the revision before the last entry
-  enable change) at flops with 1,500 to 2,200 loads, which the repair without placement
+  `bfsum128` (-23.1 ns) and `apod128` (-12.4 ns) at flops with 1,500 to 2,200 loads, which the repair without placement
   leaves unbuffered; `backend128` (-2.7 ns) at an ABC buffer chain on the halfband tap
-  select; `chbuf128` (-1.0 ns) at an input under the SDC's budget. In the 16-channel block
+  select; `chbuf128` (-1.0 ns) and `delaygen128` (-5.2 ns) at inputs under the SDC's budget. In the 16-channel block
   (`top16`) only the halfband tap select fails (-2.7 ns). Whether a
   placed buffer tree closes the high-fanout paths has not been shown. The hold slack is
   negative at SRAM macro inputs, which the layout flow repairs with delay cells. The
