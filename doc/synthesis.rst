@@ -135,11 +135,13 @@ The figures are estimates before placement. Wires add delay beyond the wire load
 buffers a high-fanout net inside a module as a chain of small buffers rather than a tree,
 so a path that starts at such a net is several nanoseconds slower than it would be after
 layout, and the gates keep the sizes ABC chose. ``repair_design`` without placement also
-leaves nets of about 1,000 loads and more unbuffered. In the 128-channel runs a timebase
-bit keeps 1,288 tracker loads and a net of the aperture unit 1,024 pair inputs (about
-50 ns). Both effects show as failing paths that
-start at a high-fanout net and are not logic depth, so the failing paths of each run are
-read with their fanout column before the RTL is changed.
+leaves nets of about 1,000 loads and more unbuffered, and neither removing ABC's buffers
+first nor a fanout limit in the SDC changed that in a trial on ``backend128``. In the
+128-channel runs a tick copy of the beam sum keeps 2,177 loads (23 ns on its output) and
+registers of the aperture unit about 1,550 (16 ns). Both effects show as failing paths
+that start at a high-fanout net and are not logic depth, so the failing paths of each run
+are read with their fanout column before the RTL is changed.
+
 The hold figures include the hold times of the SRAM macro inputs, which the layout flow
 repairs with delay cells.
 
