@@ -161,7 +161,8 @@ Other results:
 - The `make regress` runs at 128 channels (`fe_delay_phased128`, `fe_delay_convex128`,
   `fe_frame45_128`, `dg_unit128`, `top_accuracy_128`, `chbuf_unit_128`, `bfsum_unit_128`,
   `apod_unit_128`) pass on this RTL, with the worst delay error 0.0316 sample and 89.9 dB
-  at 128 channels. REGRESS16
+  at 128 channels. The reseeded runs and `top_alias_tone_macros` of `make regress`
+  pass on it too.
 - The SG13G2 SRAM macro models pass the channel-buffer, cascade and back-end accuracy
   unit tests, a top-level unit-spectrum line, a full-bank commit, a decimation-8 accuracy
   line and two cascade lines (`chbuf_unit_16_macros`, `cascade_unit_macros`,
@@ -179,15 +180,13 @@ Other results:
 - The aperture lookup costs 79,952 generic cells at 128 channels (Yosys `synth -noabc`,
   `syn/apod_cells.ys`).
 - `make mutants` draws at least six one-line faults per module file with a recorded seed
-  (258 rows in `dv/mutants/table.tsv`) and runs them on schema copies of the RTL
-  (`dv/mutants/README.rst`). The table below is `python3 dv/mutants/mutants.py report`,
-  the latest result of every row. The rows drawn with seed 1223 or later, the new
-  proofs, the rows of the ingest and of `lbf_top`, whose lines moved, and M222, with its
-  new test, were run on this revision. The other rows keep the result recorded for them before (one
-  schema run of all rows joined with later runs of parts of it), which was not repeated.
-  Not built counts the retired rows that do not build. `top_cascade_two_chip` now follows
-  the other top-level tests of `lbf_top` and the reset synchronizer, so `make mutants`
-  builds one more top-level model, and its CI time has not been measured again.
+  (`dv/mutants/table.tsv`) and runs them on schema copies of the RTL
+  (`dv/mutants/README.rst`). After the RTL changes of this revision the rows were
+  relocated by `mutants.py refresh` (seed 1301), which retired the rows whose line was gone
+  and drew their replacements, the proofs were recorded again (`make mutants-proofs`), and
+  the table below comes from one `make mutants` run of every row on this RTL, with the six
+  rows of the SRAM wrappers rerun with the PDK models (`python3 dv/mutants/mutants.py
+  report`). Not built counts the retired rows that do not build.
 
 | Unit | Killed | Proved equivalent | Waived | Survived | Not built | Not run |
 |---|---|---|---|---|---|---|
@@ -197,19 +196,19 @@ Other results:
 | `lbf_apod_pair` | 5 | 0 | 0 | 1 | 0 | 0 |
 | `lbf_bfsum` | 5 | 1 | 0 | 0 | 0 | 0 |
 | `lbf_bfsum_lane` | 6 | 0 | 0 | 0 | 0 | 0 |
-| `lbf_bfsum_tree` | 2 | 4 | 0 | 0 | 3 | 0 |
+| `lbf_bfsum_tree` | 4 | 2 | 0 | 0 | 3 | 0 |
 | `lbf_cascade` | 6 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_cascade_fifo` | 6 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_cfgbank` | 5 | 0 | 0 | 1 | 0 | 0 |
 | `lbf_chbuf` | 4 | 0 | 0 | 2 | 1 | 0 |
 | `lbf_chbuf_group` | 6 | 0 | 0 | 0 | 2 | 0 |
-| `lbf_chbuf_window` | 3 | 3 | 0 | 0 | 0 | 0 |
+| `lbf_chbuf_window` | 4 | 1 | 0 | 1 | 0 | 0 |
 | `lbf_control` | 4 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_control_crc` | 5 | 0 | 0 | 1 | 0 | 0 |
-| `lbf_crc32` | 6 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_crc32` | 5 | 0 | 0 | 1 | 0 | 0 |
 | `lbf_ddc` | 5 | 1 | 0 | 0 | 0 | 0 |
-| `lbf_ddc_halfband` | 5 | 0 | 0 | 1 | 0 | 0 |
-| `lbf_ddc_mix` | 5 | 0 | 0 | 1 | 0 | 0 |
+| `lbf_ddc_halfband` | 3 | 0 | 0 | 2 | 1 | 0 |
+| `lbf_ddc_mix` | 6 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_ddc_nco` | 5 | 0 | 0 | 1 | 0 | 0 |
 | `lbf_delaygen` | 6 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_dg_base` | 2 | 3 | 0 | 1 | 0 | 0 |
@@ -233,39 +232,22 @@ Other results:
 | `lbf_selftest` | 6 | 0 | 0 | 0 | 1 | 0 |
 | `lbf_specfilt` | 5 | 1 | 0 | 0 | 1 | 0 |
 | `lbf_specfilt_fir` | 3 | 3 | 0 | 0 | 0 | 0 |
-| `lbf_sram_1p` | 4 | 0 | 0 | 2 | 2 | 0 |
+| `lbf_sram_1p` | 3 | 0 | 0 | 2 | 3 | 0 |
 | `lbf_sram_2p` | 1 | 0 | 0 | 5 | 2 | 0 |
 | `lbf_top` | 3 | 0 | 0 | 0 | 1 | 0 |
-| all | 209 | 21 | 2 | 26 | 16 | 0 |
+| all | 209 | 17 | 2 | 28 | 18 | 0 |
 
-- CI time. The last `.ci/run` before the changes below took 3,306 s on the CI machine,
-  with every target one after another and the mutant proofs run in full. Earlier runs on
-  clean clones of this 8-core machine gave `make lint elab` 3.3 minutes, `make formal` 2
-  minutes, `make test` 28 minutes beside `make mutants` and `make mutants` 30 minutes (of
-  them 17 minutes of proofs). The proofs now come from their record, `make test` and
-  `make mutants` run side by side, and three 128-channel unit runs moved to `make regress`.
-  The new `.ci/run` has not been timed in one piece, on eight cores or on two. Its parts
-  were measured on clean clones with one or two jobs, while the shared machine ran at a
-  one-minute load average of 22 to 84 on its 8 cores (40 to 55 most of the time), so the
-  CPU times below hold and the wall times are several times those of an idle machine:
-
-| Part | Measured by | CPU (min) | Wall (min) |
-|---|---|---|---|
-| 14 unit and 16-channel top-level models | `dv/run.py --jobs 1`, `build/tests/times.tsv` | 19.6 | 33.4 |
-| of them the 16-channel top-level model (15 MB of C++) | same | 4.3 | 6.9 |
-| 51 of the 16-channel tests, simulation | same | 3.0 | 5.5 |
-| the same tests, preparation and check | same | 2.0 | 4.0 |
-| 128-channel top-level model (68 MB of C++ in eight groups) | same | not finished within the build limit of 30 minutes | over 30 |
-| mutant schema builds, 16 copies | `mutants.py run --jobs 1 --threads 1` | 25.3 | 43.4 |
-| mutant schema runs, 243 mutants | same | 29.3 | 50.4 |
-| mutant plain reruns | same | not finished | |
-| EQY proofs, 14 configurations of 12 mutants | `make mutants-proofs` at two jobs | 14.7 | 31.0 |
-| EQY proof of M07 | `make mutants-proofs` at one job | stopped at the 30-minute proof limit | 30.0 |
-
-  The 16-channel tests cost little beside their model builds. The CPU time of the
-  128-channel model build, its simulations, the other 16-channel models and the plain
-  mutant reruns is not known yet, so neither the 40-minute aim on eight cores nor the
-  120-minute limit on two cores is shown to be met.
+- CI time, on this 8-core machine while it also ran synthesis and regression jobs (load
+  average about 20): in one `.ci/run` on a clean clone with an empty HOME, the lint,
+  elaboration and formal stream took 19.4 minutes and `make test` 35.6 minutes at five
+  jobs (112 passed, the listed known failure, 120.6 CPU minutes of which 101.0 in model
+  builds). Its mutant stream was stopped after a schema build failed (fixed since), and
+  `make mutants` was then run on a clean clone of the fix at four jobs beside the end of
+  that run: 23.8 minutes (schema builds 13.5, schema runs 5.8 and plain reruns 4.5 minutes, 79.0 CPU
+  minutes), with six SRAM-wrapper rows rerun afterwards because that run lacked the PDK
+  path that `.ci/run` sets. From the CPU minutes, the three streams need about 220 CPU minutes, so a two-core
+  machine needs about 110 minutes, close to CI's 120-minute limit. The 40-minute aim on
+  eight cores is not shown to be met, and the whole `.ci/run` was not timed again in one piece.
 
 ### Synthesis
 
@@ -324,6 +306,11 @@ The failing paths of each run, read from its path report:
   whole block at 128 channels is not synthesized, because its fanout repair needs more
   memory than the 24 GB machine gives one run.
 - There is no layout: `make pnr` is not set up.
+- CI time is a miss after two rounds. Under load, `make test` alone took 35.6 minutes of
+  `.ci/run` at five jobs, so the 40-minute aim on eight cores is not shown to be met, and
+  the 220 CPU minutes of the whole run give about 110 minutes on two cores, close to CI's
+  limit. Most of it is model builds (101 of the 121 CPU minutes of `make test`). The proof
+  record holds no tool version, so a new Yosys or EQY does not call for new proofs.
 - Area is over the plan. Flops at 128 channels: channel buffer 50,702 (`chbuf128`)
   against about 48k, 5% over, the reason in the channel-buffer section; delay generator
   and aperture state 107,534 counted from the RTL (66,727 and 40,807) against about 70k,
@@ -382,13 +369,16 @@ The failing paths of each run, read from its path report:
   top level.
 - A self-test line multiplies bank 0's start depth, which is unwritten after reset, by
   zero, so a gate-level run from X can carry unknown values there.
-- 26 mutants survive without a kill, a proof or a waiver. They are listed in
+- 28 mutants survive without a kill, a proof or a waiver. They are listed in
   `dv/mutants/survivors.txt` with their reasons: reset values that the next cycle
   overwrites (M56, M69, M89, M132, M134, M277), SRAM wrapper lines that no RAM of this
   design reaches or that change only the area (M171, M176, M177, M181, M273, M284), M49,
   which is equivalent by the language rules but whose proof does not finish, M07, whose
-  proof no longer finishes, M173 and M239, not fully analysed, and mutants believed
-  equivalent on legal input without a proof. An EQY proof of the SRAM wrapper lines at
+  proof no longer finishes, M173 and M301, not fully analysed, M265, M298 and M300 on
+  lines that this revision changed, argued equivalent in the list without a proof, and
+  mutants believed equivalent on legal input without a proof. The channel buffer,
+  beam sum, aperture, delay generator and decimator rows relocated by the refresh were run
+  again on this RTL, the others too, in the same full run. An EQY proof of the SRAM wrapper lines at
   every RAM size of the design was tried and split into some 14,000 partitions, which
   did not finish. `make mutants` fails only on a survivor not in that list, and in CI a
   listed survivor is not run again on a plain copy.
