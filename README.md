@@ -376,9 +376,7 @@ The failing paths of each run, read from its path report:
   which is equivalent by the language rules but whose proof does not finish, M07, whose
   proof no longer finishes, M173 and M301, not fully analysed, M265, M298 and M300 on
   lines that this revision changed, argued equivalent in the list without a proof, and
-  mutants believed equivalent on legal input without a proof. The channel buffer,
-  beam sum, aperture, delay generator and decimator rows relocated by the refresh were run
-  again on this RTL, the others too, in the same full run. An EQY proof of the SRAM wrapper lines at
+  mutants believed equivalent on legal input without a proof. An EQY proof of the SRAM wrapper lines at
   every RAM size of the design was tried and split into some 14,000 partitions, which
   did not finish. `make mutants` fails only on a survivor not in that list, and in CI a
   listed survivor is not run again on a plain copy.
