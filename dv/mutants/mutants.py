@@ -284,22 +284,28 @@ def locate(row, anchors):
 
 
 def retire_and_move(rows, retired, unbuilt=()):
-    """Moves every row to its line, and retires rows whose line is gone or that do not build.
+    """Moves every row to its line, and retires the rows that do not build.
 
     A row does not build if its last run says so, or if it is named in unbuilt because the
     elaboration of make elab (slang) or of make synth rejects it, which the simulator of the
-    mutant runs lets pass with a warning.
+    mutant runs lets pass with a warning. A row whose line cannot be followed is never
+    retired. It must be moved by hand to the line that now does its job, with the same fault.
     """
     results = {r["id"]: r for r in read_tsv(WORK / "results.tsv")}
     anchors = Anchors()
-    leaving, moved = [], []
+    leaving, moved, stranded = [], [], []
     for row in rows:
         number, how = locate(row, anchors)
         if number is None:
-            leaving.append((row, how))
+            stranded.append((row, how))
         elif str(number) != row["line"]:
             moved.append((row, row["line"], number, how))
             row["line"] = str(number)
+    if stranded:
+        for row, how in stranded:
+            print(f"{row['id']} {row['file']}:{row['line']} ({how}): {row['old']}")
+        sys.exit(f"{len(stranded)} rows lost their line. Move each in {TABLE.name} to the line that "
+                 "now does its job, with the same fault, and run again")
     leaving += [(r, "does not build") for r in rows
                 if (results.get(r["id"], {}).get("verdict") == "not built" or r["id"] in unbuilt)
                 and r not in [x[0] for x in leaving]]
@@ -887,6 +893,14 @@ def run(ids, jobs, threads, plain_only=False, run_proofs=False):
     proved = {line.split()[0] for line in report.splitlines() if " PROVED " in f"{line} "}
     for mutant, verdict in verdicts.items():
         if verdict == "survived" and mutant in proved:
+            verdicts[mutant] = "proved equivalent"
+            killer[mutant] = "eqy"
+    # Verilator wraps a write index past the end of an unpacked array onto an element inside
+    # it, where the language ignores the write, so a test can fail on a mutant that a proof
+    # shows equivalent. The proof decides, and the disagreement is printed.
+    for mutant, verdict in verdicts.items():
+        if verdict == "killed" and mutant in proved:
+            print(f"{mutant}: {killer[mutant]} fails in simulation, but its proof passes, so it counts as proved")
             verdicts[mutant] = "proved equivalent"
             killer[mutant] = "eqy"
     waived = {line.split()[0] for line in WAIVED.read_text().splitlines()
