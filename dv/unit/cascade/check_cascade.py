@@ -34,6 +34,7 @@ class Record:
 def read_trace(path):
     inputs = {}
     outputs = []
+    in_reset = []
     last = 0
     with open(path) as trace:
         for line in trace:
@@ -42,9 +43,11 @@ def read_trace(path):
             last = max(last, cycle)
             if kind in ("OUT", "CAS", "ST", "EV"):
                 outputs.append((cycle, kind, tuple(values)))
+            elif kind == "CRS":
+                in_reset.append((cycle, tuple(values)))
             else:
                 inputs.setdefault(cycle, {})[kind] = values
-    return inputs, outputs, last
+    return inputs, outputs, in_reset, last
 
 
 def model(inputs, last):
@@ -201,11 +204,21 @@ def model(inputs, last):
 
 
 def main():
-    inputs, outputs, last = read_trace(sys.argv[1])
+    inputs, outputs, in_reset, last = read_trace(sys.argv[1])
     expected = model(inputs, last)
     seen = sorted(outputs)
     want = sorted(expected)
     errors = 0
+
+    # The cascade outputs are 0 in every cycle held in reset.
+    for cycle, values in in_reset:
+        if any(values):
+            errors += 1
+            if errors <= 20:
+                print(f"cycle {cycle}: cascade outputs {values} in reset, expected all 0")
+    if not in_reset:
+        print("no cycle in reset was traced")
+        return 1
     seen_set, want_set = set(seen), set(want)
     for item in want:
         if item not in seen_set:

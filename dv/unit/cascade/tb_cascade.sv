@@ -362,6 +362,10 @@ module tb_cascade;
           $fwrite(trace, "CAS %0d %0d %0d %0d %0d %0d %0d\n", c, cas_first_o, cas_tag_o,
                   cas_sum_o[0], cas_sum_o[1], cas_sum_o[2], cas_sum_o[3]);
         end
+        if (!rst_n) begin
+          $fwrite(trace, "CRS %0d %0d %0d %0d %0d %0d %0d %0d\n", c, cas_valid_o, cas_first_o,
+                  cas_tag_o, cas_sum_o[0], cas_sum_o[1], cas_sum_o[2], cas_sum_o[3]);
+        end
         if (status_valid) begin
           $fwrite(trace, "ST %0d %0d %0d %0d %0d\n", c, status_slot, status.late,
                   status.mismatch, status.overflow);
