@@ -1,6 +1,10 @@
-# M63 runs the window rotation loop once more, to k = WINDOW_LEN. That pass writes
-# window_d past its end, which is dropped, so the proof shows the mutated
-# lbf_chbuf_window equal to the original at every register and output.
+# M63 runs the window selection loop once more, for k = WINDOW_LEN. That pass reads span
+# at start + 8, which lies past the end of span for some starts, and writes window_o[8],
+# past the end of the output. A write past the end of an array is ignored in
+# SystemVerilog, and the read feeds only that write, so the mutant is equivalent by the
+# language rules. The index of that write is a constant once the loop is unrolled, and
+# read_slang drops it as the language says, so the copy needs no edit here. A deliberate
+# test bug that adds the wrapped write to window_o[0] fails on that output.
 
 [gold]
 read_slang -D SYNTHESIS -I rtl rtl/lbf_pkg.sv rtl/lbf_chbuf_window.sv --top lbf_chbuf_window
