@@ -79,12 +79,13 @@ module tb_ddc;
   end
 
   // TASKS
-  task automatic set_bank(input int bank, input int step, input int shift, input int flat);
+  task automatic set_bank(input int bank, input int step, input int shift, input int flat,
+                          input int level = 16'h1000);
     bank_regs[bank] = '0;
     bank_regs[bank].nco_step = 16'(step);
     bank_regs[bank].output_shift = 4'(shift);
     for (int k = 0; k < GAIN_TABLE_LEN; k++) begin
-      gain[bank][k] = flat ? 16'h1000 : 16'($urandom_range(16'h3000, 16'h0400));
+      gain[bank][k] = flat ? 16'(level) : 16'($urandom_range(16'h3000, 16'h0400));
     end
     $fwrite(trace, "B %0d %0d %0d", bank, step, shift);
     for (int k = 0; k < GAIN_TABLE_LEN; k++) $fwrite(trace, " %0d", gain[bank][k]);
@@ -295,6 +296,11 @@ module tb_ddc;
     pulse_reset();
     send_line(256, 2, BANK_0, 0);
     send_line(128, 1, BANK_SELFTEST, 0);
+    gap(100);
+
+    // largest gain on full-scale noise, which takes the mixer outputs close to 2^27
+    set_bank(1, 2345, 15, 1, 16'hffff);
+    send_line(256, 3, BANK_1, 1);
     gap(100);
 
     $fclose(trace);
