@@ -698,8 +698,9 @@ bit for bit, with its timing, tags and saturation flag.
    * - ``ddc_lines``, ``ddc_lines_reseed``
      - lines back to back and with one-sample gaps, decimation 8 then 2 with no gap, both
        banks and the self-test bank, random gain tables, NCO steps and shifts, saturating
-       noise, and a reset in mid-line with two lines in flight followed by a line in the
-       first cycle after it
+       noise, a reset in mid-line with two lines in flight followed by a line in the
+       first cycle after it, and full-scale noise at the largest gain (0xFFFF), which takes
+       the mixer outputs close to 2^27
    * - ``ddc_response``
      - tones at 0.031, 0.125 and 0.234 of the output rate in the passband, and tones in
        every alias band that fold onto the same frequencies, at decimation 2, 4 and 8.
