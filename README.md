@@ -541,39 +541,57 @@ model build:
   per beam, with I and Q both negative, so large positive values are covered only through
   smaller samples. The packer does not guard against a stray non-first sample after a line
   has closed; only a data-path fault can send one.
-- M49, M220 and M409 are proved at 8 or 16 channels only, and M380 on one channel group
-  of eight channels, with each group of the 128-channel build taken to hold the same logic.
-- M138, M325, M380 and M418 are proved by SymbiYosys miters with k-induction, because EQY
-  drops assertions from its partitions and these equivalences rest on invariants. The
-  M138 and M380 miters assume that the registers without reset (the FIFO RAM, the window
-  rows) start equal in both copies. The M138 miter leaves self-test lines out as the
-  packer proof does. The M380 lemma drives the time base with its first tick straight out
-  of reset and zero ingest samples, and its miter leaves out the window samples of a hit
-  that starts past offset 16, which only a violation of `a_shift_keeps_window` (not
-  proved formally) reaches. The M325 and M418
-  miters make the read past the array end a free value by deleting the register that Yosys
-  adds for it, and nothing checks that the name pattern matched. The M324 proof masks the
-  table inputs by the mixer's valid flags in both copies, and the M398 proof joins two EQY
-  proofs through the latency of the tag pipeline. Each of these steps is argued in its
-  configuration, not proved. EQY's default x-propagation lets an unmatched register
-  without reset match anything, so a recorded proof that leaves such registers unmatched
-  may be partly vacuous. The recorded proofs have not been checked for this.
+- M49, M220 and M409 are proved at 8 or 16 channels only, M07 and the contract task of
+  M424 at 16 channels, and M380 on one channel group of eight channels, with each group of
+  the 128-channel build taken to hold the same logic.
+- M07, M138, M245, M325, M380, M418 and M424 are proved by SymbiYosys miters with
+  k-induction, because EQY drops assertions from its partitions and these equivalences
+  rest on invariants. The M07, M138 and M380 miters assume that the registers without
+  reset (the scan rows excepted in M07, the FIFO RAM, the window rows) start equal in both
+  copies. The M138 miter leaves self-test lines out as the packer proof does. The M380
+  lemma drives the time base with its first tick straight out of reset and zero ingest
+  samples, and its miter leaves out the window samples of a hit that starts past offset
+  16, which only a violation of `a_shift_keeps_window` (not proved formally) reaches. The
+  M325 and M418 miters make the read past the array end a free value by deleting the
+  register that Yosys adds for it, and nothing checks that the name pattern matched. The
+  M245 miter edits the mutated copy to read the products and NCO outputs of the original
+  where their operands are proved equal, and takes the NCO registers without reset to
+  start equal. The M424 proof joins a miter of the CRC register and a contract of the
+  bank check through the bank unit's use of `crc_o` only with `done_o`, which is read in
+  the RTL. The M324 and M251 proofs mask the table inputs by the mixer's valid flags in
+  both copies, and the M398 proof joins two EQY proofs through the latency of the tag
+  pipeline. Each of these steps is argued in its configuration, not proved.
+- Every recorded EQY proof fails on a deliberate test bug on its line
+  (`dv/mutants/eqy/bugs.tsv`), except M19, whose bug run ended undecided, and M106, whose
+  copy edit leaves no room for one. The miters' bug runs end undecided at their induction
+  depth. M138, M325, M380 and M418 failed in a BMC run by hand. M07 and M424 fail on their
+  bugs, and no BMC run of M245's bug was made. These runs are not repeated by any make
+  target.
+- Verilator writes an index past the end of an unpacked array onto an element inside it,
+  where the language ignores the write, so a test can fail on a loop-bound mutant that is
+  equivalent. `make mutants` then takes the proof's verdict and prints the disagreement
+  (M63, M65, M106, M107 and M166).
+- 71 mutant rows had left the table because a rewrite of their line made them lose it.
+  53 are back on the line that now does their job, with the same fault, 5 reset-polarity
+  rows among them went to the not-built rows, and 13 stay retired because their logic is
+  gone (the macro stacking of the RAM wrappers and the tick, centre-delay RAM and tap ring
+  of the old halfband stage). `dv/mutants/README.rst` lists them. M185, M233 and M275 were
+  placed by judgement, because their old operator has no counterpart on the new line.
 - The reset-polarity rows (`if (!rst_ni)` made `if (rst_ni)` in a process on `negedge
-  rst_ni`), which slang and Verilator accept and Yosys refuses, were counted as killed
-  until this revision. They are now retired as not built, 30 of them at once (seed 1306)
-  and two more at their draw, and a drawn reset condition is read by Yosys as well.
+  rst_ni`), which slang and Verilator accept and Yosys refuses, count as not built, 42 of
+  them. Most were counted as killed until the seed-1306 refresh.
 - Mutants that slang cannot elaborate count as not built: generate loops and conditions
-  made to index past an array end with a constant, and parameter checks made to fire at
-  a legal size. Loop bounds of procedural loops whose extra pass only writes past an
-  array end are proved on a copy that declares the array one element larger or guards the
-  extra pass.
-- `lbf_control` (4 rows), `lbf_ddc_claim_pipe` (4), `lbf_fft_delay` (4),
-  `lbf_fft_shuffle` (2), `lbf_reset_sync` (2), `lbf_sram_1p` (5), `lbf_sram_2p` (2),
-  `lbf_top` (3), `lbf_tick_copy` (1) and `lbf_tick_fanout` (1) keep fewer than six
-  mutants, because the operator list, with second faults on lines already drawn, applies
-  to no more of their lines that build. `lbf_ols_framer` holds only instances and has
-  none, and the faults drawn on `lbf_ddc_tap_pick`, all in its generate conditions, do
-  not build.
+  made to index past an array end with a constant, parameter checks made to fire at a
+  legal size, and a read past the end of the data in the CRC's constant function (M73,
+  counted as killed until this revision). Loop bounds of procedural loops whose extra pass
+  only writes past an array end are proved on a copy that declares the array one element
+  larger or guards the extra pass.
+- `lbf_control` (4 rows), `lbf_fft_delay` (4), `lbf_fft_shuffle` (2), `lbf_reset_sync` (2),
+  `lbf_sram_2p` (2), `lbf_top` (4), `lbf_tick_copy` (2) and `lbf_tick_fanout` (1) keep
+  fewer than six mutants, because the operator list, with second faults on lines already
+  drawn, applies to no more of their lines that build. `lbf_ols_framer` holds only
+  instances and has none, and the faults drawn on `lbf_ddc_tap_pick`, all in its generate
+  conditions, do not build.
 - House style: some widths are still written as literals: in `lbf_pkg` (the shift of
   `lbf_num_blocks`, the bit positions of `lbf_decode_scan`, `masked_taps`,
   `partitions_m1` and the bank register widths of the output shift, NCO step and aperture
