@@ -564,8 +564,8 @@ model build:
 - Every recorded EQY proof fails on a deliberate test bug on its line
   (`dv/mutants/eqy/bugs.tsv`), except M19, whose bug run ended undecided, and M106, whose
   copy edit leaves no room for one. The miters' bug runs end undecided at their induction
-  depth. M138, M325, M380 and M418 failed in a BMC run by hand. M07 and M424 fail on their
-  bugs, and no BMC run of M245's bug was made. These runs are not repeated by any make
+  depth. M138, M245, M325, M380 and M418 failed in a BMC run by hand, and M07 and M424
+  fail on their bugs. These runs are not repeated by any make
   target.
 - Verilator writes an index past the end of an unpacked array onto an element inside it,
   where the language ignores the write, so a test can fail on a loop-bound mutant that is
