@@ -136,9 +136,12 @@ one line planted in a copy of `rtl/` under `build/`, never in the product. The t
 
 Every figure below was measured by `make test` (the test named in the last column) at
 the stated size, unless another target is named. The `make test`, `make coverage` and
-`make mutants` figures come from the `.ci/run` of `3d7f36a` on a clean clone, whose RTL
-and tests this revision keeps. The `make regress` runs come from one run of its 21 extra tests on
-`0c904d3`, whose RTL this revision keeps (21 passed, 17.2 minutes at two jobs).
+`make mutants` figures come from the `.ci/run` of `ce9ad8d` on a clean clone (137 tests
+passed, 24.9 minutes on 8 cores), whose RTL and tests this revision keeps. The `make regress` runs come from one run of its 21 extra tests on
+`0c904d3`, whose RTL this revision keeps (21 passed, 17.2 minutes at two jobs). The
+cascade and decimator testbenches changed in this revision, and `cascade_unit_reseed`,
+`ddc_lines_reseed` and `packer_overrun_reseed` passed again on `ce9ad8d`. The other
+regress runs were not repeated.
 
 Some figures below, and in `doc/layout.rst`, name revisions that are not in this history
 (`3a2d7c5`, `44c1535`, `5ec204f` and others). They were taken on working trees whose
@@ -267,71 +270,73 @@ Other results:
   `syn/apod_cells.ys`, on `7892676`, before the register copies of this revision).
 - `make mutants` draws at least six one-line faults per module file with a recorded seed
   (`dv/mutants/table.tsv`) and runs them on schema copies of the RTL
-  (`dv/mutants/README.rst`). After the RTL changes of this revision the rows were
-  relocated by `mutants.py refresh` (seeds 1306, 1307 and 1308), which retired the rows
-  whose line was gone and the reset-polarity rows that Yosys refuses, and drew their
-  replacements. The table below is the `make mutants` of the `.ci/run` of `3d7f36a`. Not
-  built counts the retired rows that do not build. No mutant survives, two are waived (M23 and M25 in `dv/mutants/waived.txt`), and
-  M138, M324, M325, M380, M398 and M418 were proved in this revision.
+  (`dv/mutants/README.rst`). This revision brought back 53 rows that earlier refreshes had
+  retired when their line changed, each on the line that now does its job with the same
+  fault (`dv/mutants/returned.tsv`), and drew M424 (seed 1309) for the CRC register, whose
+  M73 does not build. A refresh now stops on a row whose line it cannot follow instead of
+  retiring it. The table below is the `make mutants` of the `.ci/run` of `ce9ad8d` on a
+  clean clone, 345 rows. Not built counts the retired rows that do not build. No mutant
+  survives, two are waived (M23 and M25 in `dv/mutants/waived.txt`), and M07, M19, M34,
+  M44, M65, M106, M107, M140, M166, M245, M251 and M424 were proved in this revision.
 
 | Unit | Killed | Proved equivalent | Waived | Survived | Not built | Not run |
 |---|---|---|---|---|---|---|
-| `lbf_apod` | 5 | 1 | 0 | 0 | 0 | 0 |
+| `lbf_apod` | 6 | 1 | 0 | 0 | 0 | 0 |
 | `lbf_apod_copy` | 5 | 1 | 0 | 0 | 2 | 0 |
 | `lbf_apod_init` | 5 | 1 | 0 | 0 | 1 | 0 |
-| `lbf_apod_lookup` | 6 | 0 | 0 | 0 | 1 | 0 |
-| `lbf_apod_pair` | 6 | 0 | 0 | 0 | 0 | 0 |
-| `lbf_bfsum` | 6 | 0 | 0 | 0 | 1 | 0 |
+| `lbf_apod_lookup` | 10 | 0 | 0 | 0 | 1 | 0 |
+| `lbf_apod_pair` | 9 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_bfsum` | 8 | 1 | 0 | 0 | 1 | 0 |
 | `lbf_bfsum_lane` | 6 | 0 | 0 | 0 | 0 | 0 |
-| `lbf_bfsum_tree` | 4 | 2 | 0 | 0 | 3 | 0 |
-| `lbf_cascade` | 6 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_bfsum_tree` | 6 | 3 | 0 | 0 | 3 | 0 |
+| `lbf_cascade` | 9 | 0 | 0 | 0 | 1 | 0 |
 | `lbf_cascade_fifo` | 5 | 1 | 0 | 0 | 1 | 0 |
-| `lbf_cfgbank` | 5 | 1 | 0 | 0 | 0 | 0 |
+| `lbf_cfgbank` | 5 | 1 | 0 | 0 | 2 | 0 |
 | `lbf_chbuf` | 5 | 1 | 0 | 0 | 5 | 0 |
-| `lbf_chbuf_group` | 5 | 1 | 0 | 0 | 4 | 0 |
-| `lbf_chbuf_window` | 3 | 3 | 0 | 0 | 2 | 0 |
+| `lbf_chbuf_group` | 8 | 1 | 0 | 0 | 4 | 0 |
+| `lbf_chbuf_window` | 2 | 5 | 0 | 0 | 2 | 0 |
 | `lbf_control` | 4 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_control_crc` | 5 | 1 | 0 | 0 | 1 | 0 |
-| `lbf_crc32` | 5 | 1 | 0 | 0 | 1 | 0 |
-| `lbf_ddc` | 6 | 0 | 0 | 0 | 2 | 0 |
-| `lbf_ddc_claim_pipe` | 4 | 0 | 0 | 0 | 1 | 0 |
-| `lbf_ddc_engine` | 5 | 1 | 0 | 0 | 2 | 0 |
-| `lbf_ddc_mix` | 6 | 0 | 0 | 0 | 1 | 0 |
-| `lbf_ddc_nco` | 5 | 1 | 0 | 0 | 1 | 0 |
-| `lbf_ddc_stage1` | 4 | 2 | 0 | 0 | 2 | 0 |
-| `lbf_ddc_stage2` | 6 | 0 | 0 | 0 | 2 | 0 |
-| `lbf_ddc_stage3` | 6 | 0 | 0 | 0 | 2 | 0 |
-| `lbf_ddc_tap_pick` | 0 | 0 | 0 | 0 | 2 | 0 |
-| `lbf_ddc_tracker` | 4 | 2 | 0 | 0 | 1 | 0 |
+| `lbf_crc32` | 4 | 2 | 0 | 0 | 2 | 0 |
+| `lbf_ddc` | 11 | 0 | 0 | 0 | 2 | 0 |
+| `lbf_ddc_claim_pipe` | 7 | 0 | 0 | 0 | 5 | 0 |
+| `lbf_ddc_engine` | 8 | 1 | 0 | 0 | 2 | 0 |
+| `lbf_ddc_mix` | 7 | 1 | 0 | 0 | 1 | 0 |
+| `lbf_ddc_nco` | 6 | 2 | 0 | 0 | 1 | 0 |
+| `lbf_ddc_stage1` | 4 | 2 | 0 | 0 | 0 | 0 |
+| `lbf_ddc_stage2` | 7 | 0 | 0 | 0 | 1 | 0 |
+| `lbf_ddc_stage3` | 6 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_ddc_tap_pick` | 0 | 0 | 0 | 0 | 4 | 0 |
+| `lbf_ddc_tracker` | 5 | 2 | 0 | 0 | 1 | 0 |
 | `lbf_delaygen` | 6 | 0 | 0 | 0 | 1 | 0 |
 | `lbf_dg_base` | 2 | 4 | 0 | 0 | 0 | 0 |
 | `lbf_dg_copy` | 6 | 0 | 0 | 0 | 1 | 0 |
-| `lbf_dg_init` | 5 | 0 | 1 | 0 | 1 | 0 |
+| `lbf_dg_init` | 5 | 1 | 1 | 0 | 1 | 0 |
 | `lbf_dg_isqrt` | 6 | 0 | 0 | 0 | 1 | 0 |
 | `lbf_dg_tracker` | 4 | 2 | 0 | 0 | 0 | 0 |
 | `lbf_fft` | 4 | 2 | 0 | 0 | 2 | 0 |
-| `lbf_fft_delay` | 4 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_fft_delay` | 2 | 2 | 0 | 0 | 0 | 0 |
 | `lbf_fft_rotator` | 6 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_fft_shuffle` | 2 | 0 | 0 | 0 | 0 | 0 |
-| `lbf_fft_stage` | 6 | 0 | 0 | 0 | 0 | 0 |
-| `lbf_ingest` | 5 | 1 | 0 | 0 | 0 | 0 |
-| `lbf_lineseq` | 5 | 1 | 0 | 0 | 1 | 0 |
-| `lbf_ols_input` | 5 | 1 | 0 | 0 | 0 | 0 |
+| `lbf_fft_stage` | 8 | 0 | 0 | 0 | 0 | 0 |
+| `lbf_ingest` | 7 | 1 | 0 | 0 | 0 | 0 |
+| `lbf_lineseq` | 8 | 2 | 0 | 0 | 1 | 0 |
+| `lbf_ols_input` | 5 | 1 | 0 | 0 | 1 | 0 |
 | `lbf_ols_output` | 4 | 2 | 0 | 0 | 0 | 0 |
-| `lbf_packer` | 4 | 1 | 1 | 0 | 0 | 0 |
-| `lbf_packer_fifo` | 6 | 0 | 0 | 0 | 1 | 0 |
+| `lbf_packer` | 4 | 2 | 1 | 0 | 0 | 0 |
+| `lbf_packer_fifo` | 7 | 0 | 0 | 0 | 1 | 0 |
 | `lbf_pair_reorder` | 6 | 0 | 0 | 0 | 1 | 0 |
-| `lbf_regs` | 5 | 1 | 0 | 0 | 0 | 0 |
+| `lbf_regs` | 5 | 1 | 0 | 0 | 1 | 0 |
 | `lbf_reset_sync` | 2 | 0 | 0 | 0 | 1 | 0 |
-| `lbf_selftest` | 6 | 0 | 0 | 0 | 1 | 0 |
+| `lbf_selftest` | 7 | 0 | 0 | 0 | 1 | 0 |
 | `lbf_specfilt` | 3 | 3 | 0 | 0 | 4 | 0 |
-| `lbf_specfilt_fir` | 3 | 3 | 0 | 0 | 0 | 0 |
-| `lbf_sram_1p` | 5 | 0 | 0 | 0 | 2 | 0 |
-| `lbf_sram_2p` | 2 | 0 | 0 | 0 | 2 | 0 |
-| `lbf_tick_copy` | 1 | 0 | 0 | 0 | 1 | 0 |
+| `lbf_specfilt_fir` | 2 | 4 | 0 | 0 | 0 | 0 |
+| `lbf_sram_1p` | 6 | 0 | 0 | 0 | 1 | 0 |
+| `lbf_sram_2p` | 2 | 0 | 0 | 0 | 1 | 0 |
+| `lbf_tick_copy` | 2 | 0 | 0 | 0 | 1 | 0 |
 | `lbf_tick_fanout` | 0 | 1 | 0 | 0 | 0 | 0 |
-| `lbf_top` | 3 | 0 | 0 | 0 | 1 | 0 |
-| all | 248 | 42 | 2 | 0 | 59 | 0 |
+| `lbf_top` | 4 | 0 | 0 | 0 | 1 | 0 |
+| all | 288 | 55 | 2 | 0 | 64 | 0 |
 
 - CI time: the `.ci/run` of `3d7f36a` on a clean clone with an empty HOME passed in 21.6
   minutes on this 8-core machine and used 148.7 CPU minutes. Lint, elaboration and formal
@@ -439,9 +444,9 @@ model build:
   macro inputs (-0.58 ns in `chbuf128`, -0.68 ns in `backend128`, -0.80 ns in `top16`);
   the layout flow repairs hold, and that repair is shown only where a layout run reached
   it.
-- CI time on two cores: `.ci/run` used 148.7 CPU minutes, so on a two-core machine it
-  needs about 75 minutes at best, within CI's 120-minute limit but with little margin. It
-  has not been run on two cores.
+- CI time on two cores: `.ci/run` used 169.5 CPU minutes on `ce9ad8d`, so on a two-core
+  machine it needs about 85 minutes at best, within CI's 120-minute limit but with little
+  margin. It has not been run on two cores.
 - Layout. No unit has finished `make pnr`. The packer has failed three times (global
   route congestion twice, a detailed route stopped by hand once), the last two on the
   old two-column floorplan, and was not run on the macro-row floorplan. The framer and
