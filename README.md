@@ -338,12 +338,13 @@ Other results:
 | `lbf_top` | 4 | 0 | 0 | 0 | 1 | 0 |
 | all | 288 | 55 | 2 | 0 | 64 | 0 |
 
-- CI time: the `.ci/run` of `3d7f36a` on a clean clone with an empty HOME passed in 21.6
-  minutes on this 8-core machine and used 148.7 CPU minutes. Lint, elaboration and formal
-  took 7.6 minutes, `make test` 16.8 minutes at five jobs (77.4 CPU minutes, 58.9 of them
-  model builds) and `make coverage` 6 seconds after it, and `make mutants` 21.6 minutes at
-  three jobs (schema builds 21.9, schema runs 19.0 and plain reruns 23.0 CPU minutes). The
-  run of `8d9a6be` before it took 25.2 minutes with a proof running beside it.
+- CI time: the `.ci/run` of `ce9ad8d` on a clean clone with an empty HOME passed in 24.9
+  minutes on this 8-core machine and used 169.5 CPU minutes. Lint, elaboration and formal
+  took 10.0 minutes, `make test` 18.7 minutes at five jobs (86.1 CPU minutes, 66.8 of them
+  model builds) and `make coverage` 4 seconds after it, and `make mutants` 24.9 minutes at
+  three jobs (schema builds 26.9, schema runs 21.5 and plain reruns 25.6 CPU minutes). The
+  run of `c486bcd` before it, without the decimator rows, took 23.8 minutes while other
+  jobs shared the machine.
 
 ### Synthesis
 
