@@ -576,7 +576,8 @@ model build:
 - Verilator writes an index past the end of an unpacked array onto an element inside it,
   where the language ignores the write, so a test can fail on a loop-bound mutant that is
   equivalent. `make mutants` then takes the proof's verdict and prints the disagreement
-  (M63, M65, M106, M107 and M166).
+  (M63, M106, M107 and M166). M65, the same fault as M63 on the same line, has no schema
+  form of its own and, with its proof, no plain copy, so it is not simulated.
 - 71 mutant rows had left the table because a rewrite of their line made them lose it.
   53 are back on the line that now does their job, with the same fault, 5 reset-polarity
   rows among them went to the not-built rows, and 13 stay retired because their logic is
