@@ -293,7 +293,7 @@ def retire_and_move(rows, retired, unbuilt=()):
     """
     results = {r["id"]: r for r in read_tsv(WORK / "results.tsv")}
     anchors = Anchors()
-    leaving, moved, stranded = [], [], []
+    moved, stranded = [], []
     for row in rows:
         number, how = locate(row, anchors)
         if number is None:
@@ -306,9 +306,8 @@ def retire_and_move(rows, retired, unbuilt=()):
             print(f"{row['id']} {row['file']}:{row['line']} ({how}): {row['old']}")
         sys.exit(f"{len(stranded)} rows lost their line. Move each in {TABLE.name} to the line that "
                  "now does its job, with the same fault, and run again")
-    leaving += [(r, "does not build") for r in rows
-                if (results.get(r["id"], {}).get("verdict") == "not built" or r["id"] in unbuilt)
-                and r not in [x[0] for x in leaving]]
+    leaving = [(r, "does not build") for r in rows
+               if results.get(r["id"], {}).get("verdict") == "not built" or r["id"] in unbuilt]
     for row, reason in leaving:
         rows.remove(row)
         retired.append(dict(row, reason=reason))
