@@ -2,12 +2,13 @@ Layout and gate-level checks
 ============================
 
 ``make pnr`` takes the design through the stock OpenROAD flow (ORFS, platform
-``ihp-sg13g2``) from one configuration, ``syn/pnr/config.mk``, and one SDC,
-``syn/lbf.sdc``, which ``make synth`` uses as well. The 16-channel block is about one
-million cells, and the flow routes about 30,000 cells an hour on our 8-core machines, with
-memory growing with the cell count. We therefore lay the block out unit by unit, as the
-release criteria allow for a block past 40,000 cells. ``make gate`` checks the synthesized
-16-channel control block and the 8-channel block in Icarus. Neither target is part of CI.
+``ihp-sg13g2``) from one configuration, ``syn/pnr/config.mk``, and the constraints of
+``make synth``: ``syn/pnr/layout.sdc`` reads ``syn/lbf.sdc`` and then
+``syn/unit_ports.sdc``. The 16-channel block is about one million cells, and the flow
+routes about 30,000 cells an hour on our 8-core machines, with memory growing with the
+cell count. We therefore lay the block out unit by unit, as the release criteria allow for
+a block past 40,000 cells. ``make gate`` checks the synthesized 16-channel control block
+and the 8-channel block in Icarus. Neither target is part of CI.
 
 Runs
 ----
@@ -153,8 +154,9 @@ Constraints
 -----------
 
 The SDC is the one described in the synthesis notes: 64 MHz on ``clk_i`` with separate
-minimum and maximum input and output delays on every other port. It holds no timing
-exception. Recovery and removal checks are switched off in the floorplan stage only
+minimum and maximum input and output delays on every other port, and the shorter input
+delay of the channel buffer's registered inputs. It holds no timing exception. Recovery
+and removal checks are switched off in the floorplan stage only
 (``syn/pnr/pre_floorplan.tcl``), because the reset net reaches every flop unbuffered until
 placement buffers it, and its checks would only mislead the floorplan repair. Every later
 stage runs in its own process with the checks on, so the reset is timed from placement on.

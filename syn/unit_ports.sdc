@@ -10,7 +10,7 @@ proc registered_inputs {patterns} {
   if {[llength $ports] == 0} {
     error "unit_ports.sdc: no port matches $patterns"
   }
-  set_input_delay -max $::registered_input_delay -clock core_clock $ports
+  set_input_delay -max $::registered_input_delay -clock core_clock {*}$::port_reference $ports
 }
 
 switch -- $::env(LBF_TOP) {

@@ -20,7 +20,8 @@ export VERILOG_DEFINES      = -D LBF_SG13G2_MACROS
 ifneq ($(strip $(NUM_CHANNELS)),)
 export VERILOG_TOP_PARAMS   = NUM_CHANNELS $(NUM_CHANNELS)
 endif
-export SDC_FILE             = $(LBF_ROOT)/syn/lbf.sdc
+export SDC_FILE             = $(LBF_ROOT)/syn/pnr/layout.sdc
+export LBF_TOP              = $(UNIT)
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang

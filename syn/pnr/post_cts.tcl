@@ -14,7 +14,7 @@ foreach pin [all_registers -clock_pins] {
 set clock_pins [lsort -real -index 1 $clock_pins]
 lassign [lindex $clock_pins [expr { [llength $clock_pins] / 2 }]] ::lbf_port_clock_pin latency
 puts "Port budgets referenced to $::lbf_port_clock_pin, [format %.3f $latency] ns"
-read_sdc $::env(LBF_ROOT)/syn/lbf.sdc
+read_sdc $::env(LBF_ROOT)/syn/pnr/layout.sdc
 set_propagated_clock [all_clocks]
 
 # REPAIR

@@ -522,9 +522,6 @@ cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on RT
   KLayout DRC and LVS have not run. The gate-level checks run on synthesized netlists only,
   without cell delays, and the self-test is the only test run on the whole block (Icarus,
   because Verilator needs more than 8.6 GB for the netlist).
-- The layout flow reads `syn/lbf.sdc` only, while `make synth` adds `syn/unit_ports.sdc`
-  for the channel buffer's registered inputs, so a `chbuf16` layout run would time its
-  ports with other budgets than its synthesis run. No channel-buffer layout has run.
 - `lbf_selftest` indexes the per-size signature table with its own `NUM_CHANNELS` and does
   not check the size itself. Only the size check of `lbf_top` keeps an illegal size from
   indexing past the table.
