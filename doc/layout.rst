@@ -137,8 +137,8 @@ the flow's exit status in ``run.txt``.
   ``VDDARRAY!`` bars are the shortest, 18.9 um (64x64) and 21.5 um (64x22, 64x32) high.
   Any 18 um of height holds a whole VDD stripe of the macro grid (2 um wide, 16 um pitch),
   so each bar still meets one.
-* Hold is repaired after the clock tree with a 0.2 ns margin (``HOLD_SLACK_MARGIN``) by
-  ``syn/pnr/post_cts.tcl``, which allows new buffers up to 50% of the instance count. The
+* Hold is repaired after the clock tree with a 0.2 ns margin (``HOLD_SLACK_MARGIN``, which
+  a run can raise and ``run.sh`` records in ``run.txt``) by ``syn/pnr/post_cts.tcl``, which allows new buffers up to 50% of the instance count. The
   flow's own repair (skipped with ``SKIP_CTS_REPAIR_TIMING``) stops at 20%, which the
   packer reached with the worst hold slack at -0.17 ns and still falling. The same script
   first refers the port budgets to the clock tree (see Constraints).
