@@ -138,10 +138,16 @@ the flow's exit status in ``run.txt``.
   Any 18 um of height holds a whole VDD stripe of the macro grid (2 um wide, 16 um pitch),
   so each bar still meets one.
 * Hold is repaired after the clock tree with a 0.2 ns margin (``HOLD_SLACK_MARGIN``, which
-  a run can raise and ``run.sh`` records in ``run.txt``) by ``syn/pnr/post_cts.tcl``, which allows new buffers up to 50% of the instance count. The
-  flow's own repair (skipped with ``SKIP_CTS_REPAIR_TIMING``) stops at 20%, which the
-  packer reached with the worst hold slack at -0.17 ns and still falling. The same script
-  first refers the port budgets to the clock tree (see Constraints).
+  a run can raise and ``run.sh`` records in ``run.txt``) by ``syn/pnr/post_cts.tcl``,
+  which allows new buffers up to 50% of the instance count. The flow's own repair (skipped
+  with ``SKIP_CTS_REPAIR_TIMING``) stops at 20%, which the packer reached with the worst
+  hold slack at -0.17 ns and still falling. The same script first refers the port budgets
+  to the clock tree (see Constraints).
+* At the SRAM macros the repair aims 0.5 ns higher (``LBF_MACRO_HOLD_MARGIN``), by a
+  larger hold uncertainty on the macro clock pins during the repair only. In the framer's
+  first run on ``381a76d`` every one of its 15 hold violations after routing was at a macro
+  data or address pin, the worst at -0.143 ns (slow) against +0.27 ns in the placement
+  estimate at the clock tree, and the cascade's was at a macro data pin too.
 * Antennas are repaired after global routing with a 30% ratio margin
   (``syn/pnr/post_global_route.tcl``) instead of the flow's default pass.
 * ``SKIP_INCREMENTAL_REPAIR`` is 1, so there is no repair after global routing, and the

@@ -2,6 +2,7 @@
 set clk_name core_clock
 set clk_port_name clk_i
 set clk_period 15.625
+set clk_hold_uncertainty 0.1
 
 # Input and output budgets in ns. The max values leave 70% of the period to the core, the
 # min values are the hold budget left to the neighbouring logic.
@@ -13,7 +14,7 @@ set output_delay_min 0.2
 # CLOCK
 create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 set_clock_uncertainty -setup 0.25 [get_clocks $clk_name]
-set_clock_uncertainty -hold 0.1 [get_clocks $clk_name]
+set_clock_uncertainty -hold $clk_hold_uncertainty [get_clocks $clk_name]
 set_clock_transition 0.15 [get_clocks $clk_name]
 
 # PORTS

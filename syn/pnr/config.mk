@@ -61,6 +61,7 @@ export PRE_IO_PLACEMENT_TCL = $(LBF_ROOT)/syn/pnr/io_placement.tcl
 
 # REPAIR AND ROUTE
 export HOLD_SLACK_MARGIN           ?= 0.2
+export LBF_MACRO_HOLD_MARGIN       ?= 0.5
 export SKIP_CTS_REPAIR_TIMING       = 1
 export POST_CTS_TCL                 = $(LBF_ROOT)/syn/pnr/post_cts.tcl
 export MAX_REPAIR_ANTENNAS_ITER_GRT =

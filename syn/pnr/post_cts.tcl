@@ -17,11 +17,35 @@ puts "Port budgets referenced to $::lbf_port_clock_pin, [format %.3f $latency] n
 read_sdc $::env(LBF_ROOT)/syn/pnr/layout.sdc
 set_propagated_clock [all_clocks]
 
+# MACRO HOLD MARGIN
+# At the SRAM data and address pins the routed design had up to 0.41 ns less hold slack
+# than the placement estimate seen here (framer, slow corner), where flop inputs lost
+# little. The repair therefore aims LBF_MACRO_HOLD_MARGIN higher at the macros, through
+# a larger hold uncertainty on their clock pins that is removed again after the repair.
+set macro_clock_pins {}
+foreach inst [[ord::get_db_block] getInsts] {
+  if { [[$inst getMaster] isBlock] } {
+    foreach pin [get_pins -of_objects [get_cells [$inst getName]]] {
+      if { [string match *_CLK [get_property $pin lib_pin_name]] } {
+        lappend macro_clock_pins $pin
+      }
+    }
+  }
+}
+puts "Hold margin raised by $::env(LBF_MACRO_HOLD_MARGIN) ns at [llength $macro_clock_pins] macro clock pins"
+if { [llength $macro_clock_pins] > 0 } {
+  set_clock_uncertainty -hold [expr { $::clk_hold_uncertainty + $::env(LBF_MACRO_HOLD_MARGIN) }] \
+    $macro_clock_pins
+}
+
 # REPAIR
 # The flow's own repair stops at 20% new buffers, short of the hold buffers that the SRAM
 # data inputs need at the fast corner, so it is skipped (SKIP_CTS_REPAIR_TIMING) and run
 # here with a 50% limit.
 repair_timing -setup_margin 0 -hold_margin $::env(HOLD_SLACK_MARGIN) -repair_tns 100 \
   -max_buffer_percent 50 -match_cell_footprint -verbose
+if { [llength $macro_clock_pins] > 0 } {
+  unset_clock_uncertainty -hold $macro_clock_pins
+}
 detailed_placement
 check_placement -verbose
