@@ -310,6 +310,15 @@ before the macro rows and the port budgets referred to the clock tree.
      - not reached
      - not reached
      - global route, stopped by hand when the reset of the table registers changed the RTL
+   * - ``framer``
+     - ``381a76d``
+     - macro rows, die 2,697 x 958 um
+     - 11,261, 13
+     - +2.757 / +7.594
+     - -0.143 / -0.083
+     - finished with every net routed and no router violation in 89 minutes (flow of
+       ``cdf4ec2``, timing from the extracted parasitics). The 15 hold violations were all
+       at macro data and address pins
 
 After the ``fb1ec31`` cascade run, ``syn/pnr/floorplan.py`` places the clock pin on the
 left die edge beside the middle of the lowest band of cells and keeps every other pin
