@@ -319,6 +319,32 @@ before the macro rows and the port budgets referred to the clock tree.
      - finished with every net routed and no router violation in 89 minutes (flow of
        ``cdf4ec2``, timing from the extracted parasitics). The 15 hold violations were all
        at macro data and address pins
+   * - ``ddc``
+     - ``381a76d``
+     - macro rows, die 1,864 x 2,887 um
+     - 144,454, 3
+     - +0.051 / +5.870
+     - -0.040 / +0.015
+     - clock tree. Global route stopped with ``std::bad_alloc`` after 51 minutes, at a 3 GiB
+       address-space cap that was set on the running flow to make room for other runs
+       (peak 2.8 GB resident). Not a fault of the design or the flow
+   * - ``chbuf16``
+     - ``381a76d``
+     - macro rows, die 1,460 x 2,294 um
+     - 62,910, 4
+     - +2.733 / +7.145
+     - +0.241 / +0.200
+     - global route with no overflow (flow of ``a72e04d``, with the unit port budgets).
+       Stopped by hand at the start of detailed routing, because its 2.25 GiB cap was below
+       what the other runs needed there, to be run again with the macro hold margin
+
+The detailed routing of the FFT and of the spectral filter (RTL ``381a76d``, flow of
+``cdf4ec2``) stopped out of memory at the same 3 GiB cap, at 2.4 GB resident in the
+spectral filter. Both were continued from their global-route results with caps of 6 and
+5 GiB, so the cells, clock tree and repair of those runs are those of the first start, and
+their minutes count from it. A flow's address-space cap is now set once, when it starts,
+with room for the final report stage, which reached 2.7 GB of address space at 1.3 GB
+resident in the framer.
 
 After the ``fb1ec31`` cascade run, ``syn/pnr/floorplan.py`` places the clock pin on the
 left die edge beside the middle of the lowest band of cells and keeps every other pin
