@@ -346,6 +346,11 @@ their minutes count from it. A flow's address-space cap is now set once, when it
 with room for the final report stage, which reached 2.7 GB of address space at 1.3 GB
 resident in the framer.
 
+The framer's second run (flow of ``bbf23b1``, with the macro hold margin) and the
+continued FFT and spectral-filter runs were in detailed routing when the machine running
+them shut down. Their work folders were lost with it, so no figure of them is kept, and
+the three were started again on the flow of ``35f787c``.
+
 After the ``fb1ec31`` cascade run, ``syn/pnr/floorplan.py`` places the clock pin on the
 left die edge beside the middle of the lowest band of cells and keeps every other pin
 2 um away from it (``syn/pnr/io_placement.tcl``, run before the pin placer).

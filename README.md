@@ -437,8 +437,14 @@ by `syn/pnr/run.sh` (the runner of `make pnr`) with four threads on our 8-core m
 beside other jobs, with timing from the extracted parasitics of the final stage. The
 packer meets every criterion of the release: every net routed, no router violation and no
 negative slack at either corner. The cascade misses hold by 28 ps at the fast corner, at
-the data inputs of a partner-FIFO macro. The control block did not finish (below), the
-other units have not been laid out, and the earlier runs are listed in `doc/layout.rst`.
+the data inputs of a partner-FIFO macro. The control block did not finish (below). The framer's
+run on `381a76d` routed cleanly but missed hold at its SRAM data and address pins (-0.143
+ns slow, -0.083 ns fast), so the repair after the clock tree now aims 0.5 ns higher at the
+macros. The framer's second run and the first runs of the FFT and the spectral filter
+were lost in detailed routing when the machine running them shut down, and have been
+started again with the decimator on the flow of `35f787c`. The channel buffer at 16
+channels and the aperture unit, delay generator and beam sum at 8 channels are still to
+run. The earlier runs are listed in `doc/layout.rst`.
 
 <!-- pnr table start -->
 
@@ -515,13 +521,22 @@ cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on RT
   run here. Its first run left two Metal3 spacing violations between the clock pin and the
   signal pins one track away, which the clock pin's own place now avoids. The control block
   at 16 channels did not finish (see Layout), after a first run that was stopped when the
-  reset of its table registers changed its RTL. The framer, channel buffer, spectral
-  filter, FFT, aperture unit, delay generator, beam sum and decimator have not been run on
-  this flow. The runs skip the repair after global route (GRT-0183 in the installed
+  reset of its table registers changed its RTL. The framer's first run on this flow missed
+  hold at 15 SRAM pins (-0.143 ns slow, -0.083 ns fast). Its second run, with a 0.5 ns
+  higher hold target at the macros, and the runs of the FFT, the spectral filter and the
+  decimator have not finished, and the channel buffer, aperture unit, delay generator and
+  beam sum have not been run on this flow. The decimator's clock-tree estimate left
+  +0.051 ns of setup slack at the slow corner, little for routing. The runs skip the repair after global route (GRT-0183 in the installed
   OpenROAD), so hold after routing rests on the margin of the repair after the clock tree.
   KLayout DRC and LVS have not run. The gate-level checks run on synthesized netlists only,
   without cell delays, and the self-test is the only test run on the whole block (Icarus,
   because Verilator needs more than 8.6 GB for the netlist).
+- The FFT's shuffle delay lines are shift registers of flops, 6,400 bits in the two
+  64-deep lines of the first stage and about 13,000 over both lanes of all stages, so each
+  stored word moves every cycle. The FFT maps to 15,212 flops, and the hold repair of its
+  layout run put 13,412 buffers between line flops. A 64-row two-port macro per lane and
+  field in the first stages would keep the words in place with one write and one read per
+  cycle. This was seen in the layout run and has not been changed.
 - `lbf_selftest` indexes the per-size signature table with its own `NUM_CHANNELS` and does
   not check the size itself. Only the size check of `lbf_top` keeps an illegal size from
   indexing past the table.
