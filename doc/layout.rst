@@ -219,7 +219,8 @@ with the reason. With ``--check``, as ``make pnr`` calls it, a run also fails fo
 negative slack, a router violation, an unrouted net or a stage short of the final one.
 
 The layout table of the README lies between the lines ``<!-- pnr table start -->`` and
-``<!-- pnr table end -->``. ``--readme`` rewrites it there:
+``<!-- pnr table end -->``. ``--readme`` rewrites the rows of the runs it is given there and
+keeps the rows of other runs, whose work folders may be gone:
 
 .. code-block:: sh
 

@@ -157,7 +157,9 @@ def misses(row):
     return found
 
 
-def write_readme(path, table):
+def write_readme(path, header, rows):
+    """Rewrites the rows of these runs in the table of path and keeps the rows of other runs,
+    whose work folders may be gone."""
     with open(path) as text:
         lines = text.read().split("\n")
     if lines.count(TABLE_START) != 1 or lines.count(TABLE_END) != 1:
@@ -165,16 +167,26 @@ def write_readme(path, table):
     start, end = lines.index(TABLE_START), lines.index(TABLE_END)
     if end < start:
         raise ReportError(f"{path}: '{TABLE_END}' comes before '{TABLE_START}'")
-    lines[start + 1:end] = [""] + table + [""]
+    kept = [line for line in lines[start + 1:end] if line.startswith("| `")]
+    table = {line.split(" | ")[0][2:]: line for line in kept}
+    for row in rows:
+        table[row[0]] = "| " + " | ".join(row) + " |"
+    lines[start + 1:end] = [""] + format_table(header, []) + list(table.values()) + [""]
     with open(path, "w") as text:
         text.write("\n".join(lines))
+
+
+def format_table(header, rows):
+    table = ["| " + " | ".join(header) + " |", "|" + "---|" * len(header)]
+    return table + ["| " + " | ".join(row) + " |" for row in rows]
 
 
 def main():
     parser = argparse.ArgumentParser(description="Table of the layout runs")
     parser.add_argument("--check", action="store_true",
                         help="also fail on negative slack, DRC, unrouted nets or a short run")
-    parser.add_argument("--readme", help="rewrite the table between the marker lines of this file")
+    parser.add_argument("--readme", help="rewrite the rows of these runs in the table between the marker lines "
+                        "of this file, keeping the rows of other runs")
     parser.add_argument("pnr_dir")
     parser.add_argument("runs", nargs="+")
     args = parser.parse_args()
@@ -201,15 +213,13 @@ def main():
             rows.append([f"`{run}`"] + ["no report"] * (len(header) - 1))
             incomplete = True
 
-    table = ["| " + " | ".join(header) + " |", "|" + "---|" * len(header)]
-    table += ["| " + " | ".join(row) + " |" for row in rows]
-    print("\n".join(table))
+    print("\n".join(format_table(header, rows)))
     if args.readme:
         if incomplete:
             failed.append(f"{args.readme} left as it was, because a run has no final report")
         else:
             try:
-                write_readme(args.readme, table)
+                write_readme(args.readme, header, rows)
             except ReportError as error:
                 failed.append(str(error))
     for error in failed:

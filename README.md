@@ -484,7 +484,8 @@ make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk UNIT=lbf_control NUM
 
 The stages after synthesis also need the floorplan that `syn/pnr/run.sh` plans from it
 (`doc/layout.rst`). `syn/pnr/report.py` builds the table above from the reports of the
-runs, and rewrites it between its two marker lines with
+runs, and rewrites the rows of the runs it is given between its two marker lines,
+keeping the other rows, with
 
 ```
 python3 syn/pnr/report.py --readme README.md build/pnr packer cascade control16
