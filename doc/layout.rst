@@ -350,7 +350,10 @@ resident in the framer.
 The framer's second run (flow of ``bbf23b1``, with the macro hold margin) and the
 continued FFT and spectral-filter runs were in detailed routing when the machine running
 them shut down. Their work folders were lost with it, so no figure of them is kept, and
-the three were started again on the flow of ``35f787c``.
+the three were started again on the flow of ``35f787c``, with the decimator, each held to
+4 GiB of resident memory by its own memory control group. The framer finished; the FFT
+and the decimator were stopped by that cap in detailed routing (4.2 GB peak) and the
+spectral filter was stopped by hand there. Their rows are in the README's table.
 
 After the ``fb1ec31`` cascade run, ``syn/pnr/floorplan.py`` places the clock pin on the
 left die edge beside the middle of the lowest band of cells and keeps every other pin

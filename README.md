@@ -432,7 +432,7 @@ Notes on the rows:
 The list is the packer, the framer, the cascade, the control block at 16 channels, the
 channel buffer at 16 channels, the spectral filter, one FFT, the aperture unit, the delay
 generator and the beam sum at 8 channels, and the decimator. The table below is written by
-`syn/pnr/report.py` from the reports of the runs of the packer and the cascade, each taken
+`syn/pnr/report.py` from the reports of each run, taken
 by `syn/pnr/run.sh` (the runner of `make pnr`) with four threads on our 8-core machine
 beside other jobs, with timing from the extracted parasitics of the final stage. The
 packer meets every criterion of the release: every net routed, no router violation and no
@@ -440,11 +440,13 @@ negative slack at either corner. The cascade misses hold by 28 ps at the fast co
 the data inputs of a partner-FIFO macro. The control block did not finish (below). The framer's
 run on `381a76d` routed cleanly but missed hold at its SRAM data and address pins (-0.143
 ns slow, -0.083 ns fast), so the repair after the clock tree now aims 0.5 ns higher at the
-macros. The framer's second run and the first runs of the FFT and the spectral filter
-were lost in detailed routing when the machine running them shut down, and have been
-started again with the decimator on the flow of `35f787c`. The channel buffer at 16
-channels and the aperture unit, delay generator and beam sum at 8 channels are still to
-run. The earlier runs are listed in `doc/layout.rst`.
+macros. With that margin (flow of `35f787c`) the framer meets every criterion. On the
+same flow the FFT and the decimator stopped in detailed routing when they reached their
+4 GiB memory caps (peak 4.2 GB resident, exit 2), and the spectral filter was stopped by
+hand in detailed routing at the end of the working time (exit 143). Their rows give the
+placement estimates at global route, where the decimator has -0.039 ns of hold at the
+slow corner. The channel buffer at 16 channels and the aperture unit, delay generator and
+beam sum at 8 channels have not been run on this flow. The earlier runs are listed in `doc/layout.rst`.
 
 <!-- pnr table start -->
 
@@ -452,6 +454,10 @@ run. The earlier runs are listed in `doc/layout.rst`.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `packer` | `lbf_packer` | default | 4087 | 0.286 | 54.4 | 3 | 0.892 / 0.000 | 0.250 / 0.000 | 3.943 / 0.000 | 0.053 / 0.000 | 0 | 0 | finish | spef | 51 | `fb1ec31` |
 | `cascade` | `lbf_cascade` | default | 27272 | 0.734 | 52.8 | 4 | 2.029 / 0.000 | -0.000 / -0.000 | 7.284 / 0.000 | -0.028 / -0.049 | 0 | 0 | finish | spef | 132 | `fb1ec31` |
+| `framer` | `lbf_ols_framer` | default | 11490 | 1.310 | 54.8 | 13 | 3.001 / 0.000 | 0.327 / 0.000 | 7.685 / 0.000 | 0.105 / 0.000 | 0 | 0 | finish | spef | 58 | `381a76d` |
+| `fft` | `lbf_fft` | default | 139151 | 2.071 | 43.9 | 0 | 4.264 / 0.000 | 0.424 / 0.000 | 8.820 / 0.000 | 0.120 / 0.000 | not routed | not routed | global route (stopped in 5_2_route, exit 2) | placement | 61 | `381a76d` |
+| `specfilt` | `lbf_specfilt` | default | 98794 | 1.690 | 29.5 | 8 | 3.975 / 0.000 | 0.352 / 0.000 | 8.039 / 0.000 | 0.201 / 0.000 | not routed | not routed | global route (stopped in 5_2_route, exit 143) | placement | 85 | `381a76d` |
+| `ddc` | `lbf_ddc` | default | 144848 | 2.405 | 46.8 | 3 | 0.045 / 0.000 | -0.039 / -0.071 | 5.868 / 0.000 | 0.015 / 0.000 | not routed | not routed | global route (stopped in 5_2_route, exit 2) | placement | 82 | `381a76d` |
 
 <!-- pnr table end -->
 
@@ -522,12 +528,12 @@ cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on RT
   run here. Its first run left two Metal3 spacing violations between the clock pin and the
   signal pins one track away, which the clock pin's own place now avoids. The control block
   at 16 channels did not finish (see Layout), after a first run that was stopped when the
-  reset of its table registers changed its RTL. The framer's first run on this flow missed
-  hold at 15 SRAM pins (-0.143 ns slow, -0.083 ns fast). Its second run, with a 0.5 ns
-  higher hold target at the macros, and the runs of the FFT, the spectral filter and the
-  decimator have not finished, and the channel buffer, aperture unit, delay generator and
-  beam sum have not been run on this flow. The decimator's clock-tree estimate left
-  +0.051 ns of setup slack at the slow corner, little for routing. The runs skip the repair after global route (GRT-0183 in the installed
+  reset of its table registers changed its RTL. The FFT and the decimator stopped in
+  detailed routing at 4 GiB memory caps, and the spectral filter was stopped by hand there;
+  each has had one finished attempt short of routing and needs a second with a cap of at
+  least 6 GiB. The decimator's estimate at global route has -0.039 ns hold and +0.045 ns
+  setup at the slow corner. The channel buffer, aperture unit, delay generator and beam
+  sum have not been run on this flow. The runs skip the repair after global route (GRT-0183 in the installed
   OpenROAD), so hold after routing rests on the margin of the repair after the clock tree.
   KLayout DRC and LVS have not run. The gate-level checks run on synthesized netlists only,
   without cell delays, and the self-test is the only test run on the whole block (Icarus,
