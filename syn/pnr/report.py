@@ -170,15 +170,18 @@ def write_readme(path, header, rows):
     kept = [line for line in lines[start + 1:end] if line.startswith("| `")]
     table = {line.split(" | ")[0][2:]: line for line in kept}
     for row in rows:
-        table[row[0]] = "| " + " | ".join(row) + " |"
+        table[row[0]] = format_row(row)
     lines[start + 1:end] = [""] + format_table(header, []) + list(table.values()) + [""]
     with open(path, "w") as text:
         text.write("\n".join(lines))
 
 
+def format_row(cells):
+    return "| " + " | ".join(cells) + " |"
+
+
 def format_table(header, rows):
-    table = ["| " + " | ".join(header) + " |", "|" + "---|" * len(header)]
-    return table + ["| " + " | ".join(row) + " |" for row in rows]
+    return [format_row(header), "|" + "---|" * len(header)] + [format_row(row) for row in rows]
 
 
 def main():
