@@ -432,9 +432,10 @@ Notes on the rows:
 The list is the packer, the framer, the cascade, the control block at 16 channels, the
 channel buffer at 16 channels, the spectral filter, one FFT, the aperture unit, the delay
 generator and the beam sum at 8 channels, and the decimator. The table below is written by
-`syn/pnr/report.py` from the reports of each run, taken
-by `syn/pnr/run.sh` (the runner of `make pnr`) with four threads on our 8-core machine
-beside other jobs, with timing from the extracted parasitics of the final stage. The
+`syn/pnr/report.py` from the reports of each run, taken by `syn/pnr/run.sh` (the runner
+of `make pnr`) with two to four threads on our 8-core machine beside other jobs, with
+timing from the extracted parasitics of a finished run and from placement estimates at the
+last stage of a stopped one (the Parasitics column). The
 packer meets every criterion of the release: every net routed, no router violation and no
 negative slack at either corner. The cascade misses hold by 28 ps at the fast corner, at
 the data inputs of a partner-FIFO macro. The control block did not finish (below). The framer's
@@ -530,7 +531,7 @@ cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on RT
   at 16 channels did not finish (see Layout), after a first run that was stopped when the
   reset of its table registers changed its RTL. The FFT and the decimator stopped in
   detailed routing at 4 GiB memory caps, and the spectral filter was stopped by hand there;
-  each has had one finished attempt short of routing and needs a second with a cap of at
+  each has had one attempt that ended short of routing and needs another with a cap of at
   least 6 GiB. The decimator's estimate at global route has -0.039 ns hold and +0.045 ns
   setup at the slow corner. The channel buffer, aperture unit, delay generator and beam
   sum have not been run on this flow. The runs skip the repair after global route (GRT-0183 in the installed
@@ -540,10 +541,11 @@ cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on RT
   because Verilator needs more than 8.6 GB for the netlist).
 - The FFT's shuffle delay lines are shift registers of flops, 6,400 bits in the two
   64-deep lines of the first stage and about 13,000 over both lanes of all stages, so each
-  stored word moves every cycle. The FFT maps to 15,212 flops, and the hold repair of its
-  layout run put 13,412 buffers between line flops. A 64-row two-port macro per lane and
+  stored word moves every cycle. The FFT maps to 15,212 flops, and the hold repair after
+  the clock tree of its first layout run (RTL `381a76d`, flow of `cdf4ec2`, whose work
+  folder was lost) put 13,412 buffers between line flops. A 64-row two-port macro per lane and
   field in the first stages would keep the words in place with one write and one read per
-  cycle. This was seen in the layout run and has not been changed.
+  cycle. This was seen in that run and has not been changed.
 - `lbf_selftest` indexes the per-size signature table with its own `NUM_CHANNELS` and does
   not check the size itself. Only the size check of `lbf_top` keeps an illegal size from
   indexing past the table.
