@@ -298,14 +298,24 @@ Distances are in sample units, one sample being the path sound travels in 1/32 u
      - 31:0
      - beam b origin: x in 15:0, z in 31:16 (s11.4)
    * - 3 + 3 b
-     - 21:0
-     - beam b sin(theta), s1.20
+     - 31:0
+     - beam b sin(theta), s1.30
    * - 4 + 3 b
-     - 21:0
-     - beam b cos(theta), s1.20
+     - 31:0
+     - beam b cos(theta), s1.30
    * - 14, 15
      - 31:0
      - reserved, included in the CRC
+
+The direction codes of a beam must be a unit vector to within their rounding: with s and
+k the two codes as integers, abs(s^2 + k^2 - 2^60) <= 2^33, which codes rounded to
+nearest from any angle meet. A beam whose codes miss this is muted on every channel for
+the whole line. Each of its active channel-beam samples counts in the masked count, and
+the line carries the tracking-fault flag. The other beams of the line are not affected.
+The delays are exact (within 1/32 + 1/512 sample) for the angle atan2(s, k) of the codes,
+for steering up to 45 degrees and elements on or behind the line of the beam origins.
+A channel-beam that faults for any other reason is muted from that sample to the end of
+the line and never changes the delays of the other beams of its channel.
 
 .. list-table:: Bank registers
    :header-rows: 1

@@ -74,7 +74,7 @@ delay generator section):
      - ``desc.entry.beam[b].origin``, signed
      - 1/16 sample
    * - s_b, k_b
-     - ``sin_theta``, ``cos_theta``, signed
+     - ``sin_theta`` and ``cos_theta`` shifted right by 10 bits (floor), signed
      - 2^-20
    * - Ex_c, Ez_c
      - ``elem_i[desc.bank][c]``, signed

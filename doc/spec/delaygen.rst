@@ -85,7 +85,7 @@ period. We work with the raw field codes:
      - 1/16 sample
    * - s_b, k_b
      - ``sin_theta``, ``cos_theta``, signed
-     - 2^-20
+     - 2^-30
    * - Ex_c, Ez_c
      - ``elem_i[desc.bank][c]``, signed
      - 1/16 sample
@@ -101,17 +101,50 @@ same delays in every build.
 For each channel-beam the line constants are
 
 * Dx = Ox_b - Ex_c and Dz = Oz_b - Ez_c (17 bits),
-* W = s_b Dx + k_b Dz (exact),
-* P = floor((W + 2^11) / 2^12), the projection rounded half up,
+* W = s_b Dx + k_b Dz (exact, 48 bits signed),
+* P = floor((W + 2^21) / 2^22), the projection rounded half up,
 
 and for sample n, with R = R0 + n (twice the depth r),
 
     Z(n) = 16 (Dx^2 + Dz^2) + P R + 1024 R^2.
 
-With the unrounded projection Z would be exactly 4096 S. P is the only rounded quantity.
-Its error is at most R / 2 in Z, which moves sqrt(S) by at most (r / sqrt(S)) 2^-13
-samples. That is below 2^-12.5 samples for steering up to 45 degrees (sqrt(S) >= r cos
-45 degrees on a flat or convex array), well inside the 1/512-sample margin.
+With the unrounded projection and a direction of unit length Z would be exactly 4096 S.
+
+Beam directions
+~~~~~~~~~~~~~~~
+
+The codes of a beam are a unit vector only to their rounding, and the reference for the
+delay is the geometry of the codes' angle, atan2(s_b, k_b). For every beam the line
+initializer forms
+
+    M_b = s_b^2 + k_b^2 - 2^60
+
+exactly. A beam with abs(M_b) <= 2^33 is a unit direction. Codes rounded to nearest from
+any angle give abs(M_b) < 2^31, so they always pass. Every channel-beam of a beam that is
+not a unit direction is faulted from sample 0 and starts with Q(0) = 0, v(0) = 0 and
+e(0) = 0, so its delay q(0) = T + 8 R0 is known whatever its codes. It is muted for the
+whole line and counted (Faults below).
+
+Error budget
+~~~~~~~~~~~~
+
+The requirement allows 1/32 + 1/512 sample. Rounding q to the 1/16-sample grid takes
+1/32, and the margin of 1/512 = 2^-9 sample covers two further errors. We bound both for
+steering up to 45 degrees with the elements on or behind the line of the beam origins
+(flat and convex arrays), where sqrt(S) >= r cos 45 degrees, at every position code and
+every depth that a line can reach.
+
+* Projection rounding. The error of P is at most R / 2 in Z, which moves sqrt(S) by at
+  most (r / sqrt(S)) 2^-13 samples, below 2^-12.5 samples.
+* Direction norm. A unit direction has length 1 + eps with abs(eps) <= 2^-28. The
+  computed S then differs from that of the codes' angle by 2 r eps u.D, which moves
+  sqrt(S) by at most r abs(eps) |D| / sqrt(S) <= sqrt(2) abs(eps) |D|. The position
+  fields give |D| <= sqrt(2) 4,096 samples, so this is at most 2^-15 samples, whatever
+  the depth.
+
+Together they stay below 2^-12.2 samples, one eighth of the margin. The earlier s1.20
+codes had abs(eps) up to about 2^-20.5, which reached 0.0055 sample at the largest
+distances and broke the bound.
 
 The applied delay on the 1/16-sample grid is
 
@@ -173,9 +206,15 @@ Then Q(n + 1) = Qp + j, v(n + 1) = v + j and
 e(n + 1) = d - 32 j Qp - 16 j^2. In terms of q, the candidates are q + v' - 2 to
 q + v' + 2 with v' = v + 8 the last q-step.
 
-A fault is sticky. The channel-beam is muted from the faulted sample to the end of the
-line, and it keeps stepping by the rule above so that its position still advances by 0 to
-1 sample per output sample.
+Faults
+~~~~~~
+
+A fault is sticky. From the sample at which a channel-beam faults to the end of the line
+it is muted, its state holds (the step that finds the fault writes only the fault bit,
+so q, v, e and P keep the values of the last good sample), and it takes no part in the
+window base of its channel. No root, position or base of a faulted channel-beam can wrap,
+whatever the codes of the line, and the other beams of the channel keep their exact
+delays. A held position advances by 0 samples, which the invariant allows.
 
 Word widths
 ~~~~~~~~~~~
@@ -197,11 +236,13 @@ every field is as narrow as its range allows.
   stays below 2^25 in magnitude, so the initializer's 28-bit P is also exact for Z(0).
 * q = T + 8 R + Q with -2^15 <= T < 2^15, 8 R < 2^17 and Q <= 2^17 lies in
   [-2^15, 2^18 + 2^15), and v in [-8, 8] needs 5 bits.
-* After a fault q still advances by 0 to 16 per sample, and Q = q - T - 8 R by -8 to 8.
-  With unit beam directions the start path is below 7,841 samples, so Q(0) < 2^17, and Q
-  stays within (-2^16, 2^17 + 2^16) for the whole line. The 19-bit Q thus never wraps,
-  every position still advances by 0 or 1 sample, and q stays in
-  [-2^15, 2^18 + 2^16 + 2^15), which needs 20 bits signed.
+* After a fault the state holds, so q stays at its last good value in
+  [-2^15, 2^18 + 2^15), and the prediction Q = q - T - 8 R formed from it falls by 8 per
+  sample from at most 2^17 + 8 and is read only under the fault bit. With unit beam
+  directions the start path is below 7,841 samples, so Q(0) < 2^17. A channel-beam of a
+  beam that is not a unit direction starts at Q(0) = 0.
+* The check of the beam directions takes s_b^2 + k_b^2 as 64 bits unsigned (each square
+  is at most 2^62) and M_b as 65 bits signed.
 
 Minimum start depth
 ~~~~~~~~~~~~~~~~~~~
@@ -241,19 +282,33 @@ outside [base, base + 7]) or it has faulted. A muted channel-beam has
 ``dg_tap_o[c][b]`` = {1, 0, 0}. Otherwise it is {0, offset_b, phase_b}, and the applied
 delay can be read back as q = 16 (base + offset + 1 - F) + phase.
 
-Faulted beams take part in the base. The base serves every set of beams whose first taps
-lie within 4 samples of each other. Beyond that spread the outer beams are muted, which
-happens on wide apertures with closely spaced beams well before maximum steering. Muting
-is counted downstream for active channel-beams only.
+Only live beams, those that have not faulted by sample n, take part in the base. With
+m*(n) = floor((i_min + i_max) / 2) over the live beams of channel c at sample n,
 
-Because every position advances by 0 to 1 sample per output sample, i_min and i_max do as
-well, so every base advances by 0 or 1.
+* m(0) = m*(0), or over all four beams when none is live at sample 0,
+* m(n) = m(n - 1) + 1 when no beam is live at sample n or m*(n) > m(n - 1), and
+  m(n) = m(n - 1) otherwise, for n >= 1.
+
+Without a fault every live position advances by 0 to 1 sample per output sample, so
+m*(n) is m(n - 1) or m(n - 1) + 1 and m(n) = m*(n). When a beam faults, m* can jump, and
+m follows it by at most one sample per output sample and never goes back. If the beams
+fit within 4 samples before the fault and the live ones stay within 4 samples after it,
+m stays between i_max - 2 and i_min + 2 of the live beams, so none of them is muted by
+the fault. A channel whose beams have all faulted keeps its base moving with the period,
+so its window stays in the readable range of the channel buffer.
+
+The base serves every set of live beams whose first taps lie within 4 samples of each
+other. Beyond that spread the outer beams are muted, which happens on wide apertures with
+closely spaced beams well before maximum steering. Muting is counted downstream for
+active channel-beams only.
+
+Every base advances by 0 or 1 per sample by construction.
 
 The channel buffer needs the base only relative to the current period T, and 15 bits
 carry that difference exactly. During sample n, T - b = L - 5 + n - m, and during the
 fill T - b = L - 5 - k - m(0) for k = 1 to 32. Since m advances by 0 or 1 per sample,
-n - m never decreases, so T - b lies between L - 37 - m(0) and L + N - 6 - m(0). With
-unit beam directions Q(0) < 2^17, so q(0) = T + 8 R0 + Q(0) lies in
+n - m never decreases, so T - b lies between L - 37 - m(0) and L + N - 6 - m(0). Every
+channel-beam starts with 0 <= Q(0) < 2^17, so q(0) = T + 8 R0 + Q(0) lies in
 [-2^15 + 8 R0, 2^15 + 8 R0 + 2^17) and m(0) in [-2,032, 12,287]. With L in
 [L_MIN, L_MAX] = [464, 719], N <= 8,192 and R0 >= 32, T - b therefore lies in
 [-11,860, 10,937] for every line that admission accepts. That is inside [-2^14, 2^14), so
@@ -312,8 +367,12 @@ Z(0) - y^2 it forms
 * e(0) = Z(0) - 16 Q(0)^2, from the remainder without a multiplier,
 * v(0) = Q(1) - Q(0).
 
+It also forms M_b for the four beams of the line and marks the beams that are not unit
+directions. The start states of their channel-beams are written with Q(0) = 0,
+v(0) = 0, e(0) = 0 and the fault bit set.
+
 If v(0) lies outside [-8, 8] it is clamped to that range and the channel-beam is faulted
-from sample 0 on. The first tracker step (to sample 1) then reproduces Q(1). A
+from sample 0 on, and its state holds from there. A
 channel-beam whose Q(0) exceeds 2^17 is also faulted from sample 0 on, and one whose
 Q(1) exceeds it faults in the first tracker step.
 
@@ -564,7 +623,7 @@ Assertions
 ----------
 
 * Every channel-beam's first-tap position and every base advance by 0 or 1 from one
-  sample to the next.
+  sample to the next, and a faulted channel-beam's state holds.
 * Offsets of unmuted channel-beams are 0 to 4.
 * The initializer has finished before the fill starts, and no admit arrives while another
   admitted line still waits.
@@ -582,7 +641,7 @@ of 8,704. A NumPy script generates the tables and checks every output:
 
 * bit-exactly against an integer model of this section (bases, taps, mutes and faults),
 * every unmuted applied delay within 1/32 + 1/512 sample of the double-precision delay of
-  the geometry, computed with the exact beam angle,
+  the geometry, computed with the angle of the codes, atan2(s_b, k_b),
 * the fill and sample timing above,
 * the reset values of the outputs up to the first fill after each reset,
 * that the initializer is busy and writes only after a line start, for at most

@@ -188,11 +188,11 @@ the slot is empty.
    * - beam b origin
      - x = 0, z = 0
    * - beam b ``sin_theta``
-     - -27,449, -9,150, 9,150 and 27,449 for b = 0 to 3
+     - -28,107,284, -9,370,046, 9,370,046 and 28,107,284 for b = 0 to 3
    * - beam b ``cos_theta``
-     - 1,048,217, 1,048,536, 1,048,536 and 1,048,217 for b = 0 to 3
+     - 1,073,373,879, 1,073,700,939, 1,073,700,939 and 1,073,373,879 for b = 0 to 3
 
-The beams are steered by -1.5, -0.5, 0.5 and 1.5 degrees (s1.20, rounded to nearest).
+The beams are steered by -1.5, -0.5, 0.5 and 1.5 degrees (s1.30, rounded to nearest).
 
 Built-in bank
 ~~~~~~~~~~~~~
