@@ -14,31 +14,27 @@ module lbf_fft_shuffle #(
 
   logic [WIDTH-1:0] lower_delayed;
   logic [WIDTH-1:0] upper_switched;
-
-  // LANE 1 DELAY
-  lbf_fft_delay #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
-  ) u_lower_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .in_i  (in_i[1]),
-      .out_o (lower_delayed)
-  );
+  logic [2*WIDTH-1:0] line_in, line_out;
 
   // SWITCH
   assign upper_switched = swap_i ? lower_delayed : in_i[0];
   assign out_o[1] = swap_i ? in_i[0] : lower_delayed;
 
-  // LANE 0 DELAY
+  // LANE DELAYS
+  // Lane 1 before the switch and lane 0 after it are delayed in the same cycles, so they share
+  // one line of double width and one address counter.
+  assign line_in = {upper_switched, in_i[1]};
+  assign lower_delayed = line_out[WIDTH-1:0];
+  assign out_o[0] = line_out[2*WIDTH-1:WIDTH];
+
   lbf_fft_delay #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
-  ) u_upper_delay (
+      .WIDTH(2 * WIDTH)
+  ) u_delay (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .in_i  (upper_switched),
-      .out_o (out_o[0])
+      .in_i  (line_in),
+      .out_o (line_out)
   );
 
   // ASSERTIONS

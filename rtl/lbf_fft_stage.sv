@@ -181,16 +181,27 @@ module lbf_fft_stage
         .out_o (word_out)
     );
 
-    lbf_fft_delay #(
-        .DEPTH(SHUFFLE_DEPTH),
-        .WIDTH(1),
-        .RESET(1'b1)
-    ) u_start_delay (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .in_i  (rot_start),
-        .out_o (start_o)
-    );
+    // START DELAY
+    // Block starts are at least a block apart, longer than the shuffle, so one countdown
+    // carries the start through it. The count is the number of edges until start_o, 0 when
+    // idle.
+    localparam int unsigned WAIT_W = $clog2(SHUFFLE_DEPTH + 1);
+
+    logic [WAIT_W-1:0] start_wait_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        start_wait_q <= '0;
+      end else if (rot_start) begin
+        start_wait_q <= WAIT_W'(SHUFFLE_DEPTH);
+      end else if (start_wait_q != '0) begin
+        start_wait_q <= start_wait_q - 1'b1;
+      end
+    end
+
+    assign start_o = (start_wait_q == WAIT_W'(1));
+
+    `LBF_ASSERT(a_start_wait_idle, rot_start |-> start_wait_q == '0 || start_o)
   end else begin : gen_last
     logic unused_count;
 
