@@ -30,7 +30,8 @@ module lbf_fft_delay #(
     // A line of 32 to 64 words takes a 64-row RAM, which the wrapper builds from macros. Half a
     // row of macros is still smaller than 32 rows of flops with their write enables and read
     // multiplexer. A shorter line stays in the flop array of the wrapper.
-    localparam int unsigned ROWS = DEPTH >= MACRO_ROWS / 2 && DEPTH <= MACRO_ROWS ? MACRO_ROWS : DEPTH;
+    localparam bit MACRO_SIZED = DEPTH >= MACRO_ROWS / 2 && DEPTH <= MACRO_ROWS;
+    localparam int unsigned ROWS = MACRO_SIZED ? MACRO_ROWS : DEPTH;
     localparam int unsigned PTR_W = $clog2(DEPTH);
     localparam int unsigned ADDR_W = $clog2(ROWS);
 
@@ -81,7 +82,7 @@ module lbf_fft_delay #(
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   logic [COUNT_W-1:0] probe_wait_q;  // edges until the probed word leaves, 0 when idle
-  logic [WIDTH-1:0] probe_q;
+  logic [  WIDTH-1:0] probe_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
