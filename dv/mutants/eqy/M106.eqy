@@ -6,9 +6,10 @@
 # is what the language rule says.
 #! gate for (int i = 1; i <= DEPTH; i++) begin => for (int i = 1; i <= DEPTH; i++) if (i < DEPTH) begin
 #
-# M106_sizes.sv holds the delay line at every depth of the FFT shuffles, 1 to 64, plain
-# and with reset. The loop does not depend on the word width, so the plain lines are two
-# bits wide. Without the guard the same proof fails on line_q[0] at every depth.
+# M106_sizes.sv holds the delay line at every depth that stays a shift register, 1 to 8.
+# Deeper lines are kept in a RAM and have no shift loop. The loop does not depend on the
+# word width, so the lines are two bits wide. Without the guard the same proof fails on
+# line_q[0] at every depth.
 
 [gold]
 read_slang --keep-hierarchy -D SYNTHESIS -I rtl rtl/lbf_fft_delay.sv dv/mutants/eqy/M106_sizes.sv --top lbf_fft_delay_sizes

@@ -1,15 +1,13 @@
-// FFT delay lines at every depth of the shuffles, plain and with reset.
+// FFT delay lines at every depth that the shuffles keep as shift registers.
 module lbf_fft_delay_sizes (
     input  logic       clk_i,
     input  logic       rst_ni,
-    input  logic [1:0] plain_i[7],
-    input  logic       reset_i[7],
-    output logic [1:0] plain_o[7],
-    output logic       reset_o[7]
+    input  logic [1:0] plain_i[4],
+    output logic [1:0] plain_o[4]
 );
 
-  // DEPTHS 1 TO 64
-  for (genvar d = 0; d < 7; d++) begin : gen_depth
+  // DEPTHS 1 TO 8
+  for (genvar d = 0; d < 4; d++) begin : gen_depth
     lbf_fft_delay #(
         .DEPTH(1 << d),
         .WIDTH(2)
@@ -18,17 +16,6 @@ module lbf_fft_delay_sizes (
         .rst_ni(rst_ni),
         .in_i  (plain_i[d]),
         .out_o (plain_o[d])
-    );
-
-    lbf_fft_delay #(
-        .DEPTH(1 << d),
-        .WIDTH(1),
-        .RESET(1'b1)
-    ) u_reset (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .in_i  (reset_i[d]),
-        .out_o (reset_o[d])
     );
   end
 

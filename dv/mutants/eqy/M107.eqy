@@ -1,14 +1,13 @@
-# M107 runs the shift loop of the delay line with reset once more, for i = DEPTH. That
-# pass reads line_q[DEPTH-1], which is in range, and writes line_q[DEPTH], which is past
-# the end. A write past the end of an array is ignored in SystemVerilog, and the read
-# feeds only that write, so the mutant is equivalent by the language rules. In this
-# process, which also resets the whole array, read_slang drops that write as the language
-# says, so the copy needs no edit here, unlike M106 in the plain line.
+# M107 was drawn on the shift loop of the delay line with reset, which carried the block
+# starts of the FFT stages. That line is gone (the stages count the start through the
+# shuffle), and the one shift loop left, in the plain line, now does its job, so M107 sits
+# on the same line as M106 with the same fault. The pass for i = DEPTH writes line_q[DEPTH],
+# past the end of the array, which the language ignores, so the mutant is equivalent. Yosys
+# maps that write onto line_q[0], so the gate copy guards the loop body with the array
+# bound, as in M106.
+#! gate for (int i = 1; i <= DEPTH; i++) begin => for (int i = 1; i <= DEPTH; i++) if (i < DEPTH) begin
 #
-# The proof reads the size harness of M106, M106_sizes.sv, which holds the delay line at
-# every depth of the FFT, 1 to 64, plain and with reset. The lines with reset are one bit
-# wide, as the block start delays of the FFT stages are. A deliberate test bug that adds
-# the wrapped write, line_q[0] <= line_q[DEPTH-1], fails at every depth.
+# The proof reads the size harness of M106, M106_sizes.sv, with the lines of depth 1 to 8.
 
 [gold]
 read_slang --keep-hierarchy -D SYNTHESIS -I rtl rtl/lbf_fft_delay.sv dv/mutants/eqy/M106_sizes.sv --top lbf_fft_delay_sizes

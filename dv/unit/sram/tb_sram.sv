@@ -5,11 +5,11 @@ module tb_sram;
 
   // SHAPES
   localparam int unsigned NUM_1P = 10;
-  localparam int unsigned NUM_2P = 10;
+  localparam int unsigned NUM_2P = 15;
   localparam int unsigned DEPTH_1P[NUM_1P] = '{1024, 1024, 1024, 256, 64, 256, 256, 256, 1024, 512};
   localparam int unsigned WIDTH_1P[NUM_1P] = '{128, 64, 32, 48, 146, 70, 80, 90, 8, 77};
-  localparam int unsigned DEPTH_2P[NUM_2P] = '{128, 34, 64, 256, 256, 128, 32, 64, 128, 256};
-  localparam int unsigned WIDTH_2P[NUM_2P] = '{128, 113, 112, 96, 48, 96, 129, 133, 137, 66};
+  localparam int unsigned DEPTH_2P[NUM_2P] = '{128, 34, 64, 256, 256, 128, 32, 64, 128, 256, 64, 64, 64, 16, 16};
+  localparam int unsigned WIDTH_2P[NUM_2P] = '{128, 113, 112, 96, 48, 96, 129, 133, 137, 66, 100, 104, 108, 100, 112};
 
   logic clk = 1'b0;
   logic done_1p[NUM_1P];
