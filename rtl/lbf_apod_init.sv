@@ -29,6 +29,8 @@ module lbf_apod_init
   localparam int unsigned SCALED_DIST_W = AP_RES_W + 6;  // 64 H
   localparam int unsigned QUOTIENT_BITS = 6;
   localparam int unsigned ROUND_SHIFT = 9;  // 2^-24 to 2^-15 sample
+  localparam int unsigned DIR_SHIFT = DIR_FRAC - 20;  // directions are used to 2^-20
+  localparam int unsigned SHORT_DIR_W = DIR_W - DIR_SHIFT;
 
   // ISSUE
   logic [PAIR_W-1:0] pair_q;
@@ -51,8 +53,8 @@ module lbf_apod_init
   logic [PAIR_W-1:0] s1_pair_q;
   logic signed [DIFF_W-1:0] s1_dx_q[2];
   logic signed [DIFF_W-1:0] s1_dz_q[2];
-  logic signed [DIR_W-1:0] s1_sin_q[2];
-  logic signed [DIR_W-1:0] s1_cos_q[2];
+  logic signed [SHORT_DIR_W-1:0] s1_sin_q[2];
+  logic signed [SHORT_DIR_W-1:0] s1_cos_q[2];
   logic [$clog2(NUM_CHANNELS)-1:0] channel;
   lbf_point_t element;
 
@@ -65,8 +67,8 @@ module lbf_apod_init
     for (int j = 0; j < 2; j++) begin
       s1_dx_q[j]  <= DIFF_W'(element.x) - DIFF_W'(beam_i[2*pair_q[0]+j].origin.x);
       s1_dz_q[j]  <= DIFF_W'(element.z) - DIFF_W'(beam_i[2*pair_q[0]+j].origin.z);
-      s1_sin_q[j] <= beam_i[2*pair_q[0]+j].sin_theta;
-      s1_cos_q[j] <= beam_i[2*pair_q[0]+j].cos_theta;
+      s1_sin_q[j] <= SHORT_DIR_W'(signed'(beam_i[2*pair_q[0]+j].sin_theta) >>> DIR_SHIFT);
+      s1_cos_q[j] <= SHORT_DIR_W'(signed'(beam_i[2*pair_q[0]+j].cos_theta) >>> DIR_SHIFT);
     end
   end
 

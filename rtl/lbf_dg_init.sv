@@ -30,6 +30,7 @@ module lbf_dg_init
   localparam int unsigned ROOT_STAGES = SQRT_W / 2;
   localparam int unsigned SQUARE_W = 2 * DIFF_W;
   localparam int unsigned PRODUCT_W = DIFF_W + DIR_W;
+  localparam int unsigned PROJECTION_SHIFT = DIR_FRAC - 8;  // W to P
   localparam int unsigned DEPTH_SQ_W = 2 * DEPTH_W + 10;
   localparam int unsigned WIDE_W = RADICAND_W + 1;
 
@@ -148,7 +149,8 @@ module lbf_dg_init
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       dsq[b] = (SQUARE_W + 1)'(unsigned'(s3_dxx_q[b])) + (SQUARE_W + 1)'(unsigned'(s3_dzz_q[b]));
-      projection[b] = (PRODUCT_W + 1)'(s3_wx_q[b]) + (PRODUCT_W + 1)'(s3_wz_q[b]) + 2048;
+      projection[b] = (PRODUCT_W + 1)'(s3_wx_q[b]) + (PRODUCT_W + 1)'(s3_wz_q[b]) +
+          (PRODUCT_W + 1)'(2 ** (PROJECTION_SHIFT - 1));
     end
   end
 
@@ -156,7 +158,7 @@ module lbf_dg_init
     s4_index_q <= s3_index_q;
     for (int b = 0; b < 2; b++) begin
       s4_dsq_q[b] <= dsq[b];
-      s4_projection_q[b] <= RES_W'(projection[b] >>> 12);
+      s4_projection_q[b] <= RES_W'(projection[b] >>> PROJECTION_SHIFT);
     end
   end
 
@@ -258,6 +260,101 @@ module lbf_dg_init
     end
   end
 
+  // DIRECTION CHECK
+  // One squarer takes the eight codes of the line in turn, sin and cos of beams 0 to 3, and
+  // marks every beam with s^2 + k^2 within 2^33 of 2^60. It starts with the initializer
+  // and finishes three cycles before the first start state is formed.
+  localparam int unsigned NUM_CODES = 2 * NUM_BEAMS;
+  localparam int unsigned CODE_W = $clog2(NUM_CODES);
+  localparam int unsigned HALF_W = DIR_W / 2;
+  localparam int unsigned NORM_W = 2 * DIR_W;  // s^2 + k^2, unsigned
+  localparam logic [NORM_W-1:0] NORM_UNIT = NORM_W'(1) << (2 * DIR_FRAC);
+  localparam logic [NORM_W-1:0] NORM_LOW = NORM_UNIT - (NORM_W'(1) << 33);
+  localparam logic [NORM_W-1:0] NORM_HIGH = NORM_UNIT + (NORM_W'(1) << 33);
+
+  logic check_running_q;
+  logic [CODE_W-1:0] code_index_q;
+  logic signed [DIR_W-1:0] code;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_running_q <= 1'b0;
+      code_index_q <= '0;
+    end else if (start_i) begin
+      check_running_q <= 1'b1;
+      code_index_q <= '0;
+    end else if (check_running_q) begin
+      code_index_q <= code_index_q + 1'b1;
+      if (code_index_q == CODE_W'(NUM_CODES - 1)) check_running_q <= 1'b0;
+    end
+  end
+
+  assign code = code_index_q[0] ? beam_i[code_index_q[CODE_W-1:1]].cos_theta :
+      beam_i[code_index_q[CODE_W-1:1]].sin_theta;
+
+  // Operand, split as s = 2^16 h + l with h signed and l unsigned
+  localparam int unsigned CHECK_STAGES = 5;
+
+  logic [CHECK_STAGES-1:0] check_valid_q;
+  logic [CODE_W-1:0] check_index_q[CHECK_STAGES];
+  logic signed [DIR_W-1:0] operand_q;
+  logic signed [DIR_W-1:0] high_square_q;  // h^2
+  logic signed [DIR_W:0] cross_q;  // h l
+  logic [DIR_W-1:0] low_square_q;  // l^2
+  logic [NORM_W-1:0] square_q;
+  logic [DIR_W-1:0] partial_q;  // low half of s^2 + k^2
+  logic carry_q;
+  logic [DIR_W-1:0] square_high_q;
+  logic [NORM_W-1:0] norm_q;  // s^2 + k^2
+  logic signed [HALF_W-1:0] operand_high;
+  logic [HALF_W-1:0] operand_low;
+  logic first_low;
+  logic first_high;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) check_valid_q <= '0;
+    else check_valid_q <= {check_valid_q[CHECK_STAGES-2:0], check_running_q};
+  end
+
+  assign operand_high = operand_q[DIR_W-1:HALF_W];
+  assign operand_low = operand_q[HALF_W-1:0];
+  assign first_low = !check_index_q[2][0];
+  assign first_high = !check_index_q[3][0];
+
+  // The sum of a beam's two squares is split at bit 32, low half first, so that no carry
+  // runs through all 64 bits in one cycle.
+  always_ff @(posedge clk_i) begin
+    check_index_q[0] <= code_index_q;
+    for (int k = 1; k < CHECK_STAGES; k++) check_index_q[k] <= check_index_q[k-1];
+    operand_q <= code;
+    high_square_q <= operand_high * operand_high;
+    cross_q <= operand_high * signed'({1'b0, operand_low});
+    low_square_q <= operand_low * operand_low;
+    square_q <= {high_square_q, low_square_q} + (NORM_W'(cross_q) << (HALF_W + 1));
+    {carry_q, partial_q} <= (DIR_W + 1)'(first_low ? '0 : partial_q) +
+        (DIR_W + 1)'(square_q[DIR_W-1:0]);
+    square_high_q <= square_q[NORM_W-1:DIR_W];
+    norm_q[NORM_W-1:DIR_W] <= (first_high ? '0 : norm_q[NORM_W-1:DIR_W]) + square_high_q +
+        DIR_W'(carry_q);
+    norm_q[DIR_W-1:0] <= partial_q;
+  end
+
+  // Verdict of a beam once both of its squares are in
+  logic [NUM_BEAMS-1:0] unit_q;  // beam is a unit direction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_q <= '0;
+    end else if (check_valid_q[CHECK_STAGES-1] && check_index_q[CHECK_STAGES-1][0]) begin
+      unit_q[check_index_q[CHECK_STAGES-1][CODE_W-1:1]] <= norm_q >= NORM_LOW &&
+          norm_q <= NORM_HIGH;
+    end
+  end
+
+  logic check_busy;
+
+  assign check_busy = check_running_q || (|check_valid_q);
+
   // START STATE
   logic write_valid_q;
   logic [PATH_W-1:0] write_index_q;
@@ -296,6 +393,17 @@ module lbf_dg_init
 
       // A start root above ROOT_MAX lies beyond the legal path and faults from sample 0
       if (rounded0[b] >> 2 > (SQRT_W + 1)'(ROOT_MAX)) write_state_d[b].fault = 1'b1;
+
+      // Every channel-beam of a beam off the unit circle starts faulted at Q(0) = 0
+      if (!unit_q[{root_index_q[ROOT_STAGES-1][0], 1'(b)}]) begin
+        write_state_d[b] = '{
+            fault: 1'b1,
+            step: '0,
+            delay: delay_term_i,
+            residual: '0,
+            projection: '0
+        };
+      end
     end
   end
 
@@ -322,10 +430,11 @@ module lbf_dg_init
   assign write_state_next_o = write_state_d;
 
   assign busy_o = running_q || s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q ||
-      s5_valid_q || s6_valid_q || (|root_valid_q) || write_valid_q;
+      s5_valid_q || s6_valid_q || (|root_valid_q) || write_valid_q || check_busy;
 
   // ASSERTIONS
   `LBF_ASSERT(a_start_idle, start_i |-> !busy_o)
+  `LBF_ASSERT(a_check_before_write, root_valid_q[ROOT_STAGES-1] |-> !check_busy)
   `LBF_ASSERT_KNOWN(a_write_known, write_valid_o)
 
 endmodule

@@ -56,8 +56,8 @@ package lbf_pkg;
   // GEOMETRY, in sample units (one sample of path is c / 32 MHz)
   localparam int unsigned POS_W = 16;  // s11.4
   localparam int unsigned POS_FRAC = 4;
-  localparam int unsigned DIR_W = 22;  // s1.20
-  localparam int unsigned DIR_FRAC = 20;
+  localparam int unsigned DIR_W = 32;  // s1.30
+  localparam int unsigned DIR_FRAC = 30;
   localparam int unsigned T0_W = 16;  // s11.4
   localparam int unsigned DEPTH_W = 12;  // start depth r0, u11.1
   localparam int unsigned START_DEPTH_MIN = 32;  // 16 samples
@@ -226,8 +226,8 @@ package lbf_pkg;
     entry.latency = words[1][25:16];
     for (int b = 0; b < NUM_BEAMS; b++) begin
       entry.beam[b].origin = words[2+3*b];
-      entry.beam[b].sin_theta = words[3+3*b][DIR_W-1:0];
-      entry.beam[b].cos_theta = words[4+3*b][DIR_W-1:0];
+      entry.beam[b].sin_theta = words[3+3*b];
+      entry.beam[b].cos_theta = words[4+3*b];
     end
     return entry;
   endfunction

@@ -13,16 +13,16 @@ package lbf_selftest_pkg;
   localparam logic [NSAMP_W-1:0] TEST_SAMPLES = NSAMP_W'(256);
   localparam logic [LATENCY_W-1:0] TEST_LATENCY = LATENCY_W'(512);
   localparam logic signed [DIR_W-1:0] TEST_SIN[NUM_BEAMS] = '{
-      -DIR_W'(27449),
-      -DIR_W'(9150),
-      DIR_W'(9150),
-      DIR_W'(27449)
+      -DIR_W'(28107284),
+      -DIR_W'(9370046),
+      DIR_W'(9370046),
+      DIR_W'(28107284)
   };
   localparam logic signed [DIR_W-1:0] TEST_COS[NUM_BEAMS] = '{
-      DIR_W'(1048217),
-      DIR_W'(1048536),
-      DIR_W'(1048536),
-      DIR_W'(1048217)
+      DIR_W'(1073373879),
+      DIR_W'(1073700939),
+      DIR_W'(1073700939),
+      DIR_W'(1073373879)
   };
 
   // SYNTHETIC ECHO
