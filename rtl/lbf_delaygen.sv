@@ -283,8 +283,14 @@ module lbf_delaygen
   // (8,192 flops at 128 channels).
   logic load_next;
   logic load_q;
+  logic seed_next;
+  logic seed_q;
+  logic advance_next;
+  logic advance_q;
   logic group_step[NUM_GROUPS];
   logic group_load[NUM_GROUPS];
+  logic group_seed[NUM_GROUPS];
+  logic group_advance[NUM_GROUPS];
   logic [RES_W-1:0] group_depth_term[NUM_GROUPS];
   logic signed [DELAY_W-1:0] group_delay_term[NUM_GROUPS];
   logic signed [DELAY_W-1:0] group_next_delay_term[NUM_GROUPS];
@@ -293,6 +299,11 @@ module lbf_delaygen
   lbf_dg_state_t group_state[NUM_GROUPS][2];
 
   assign load_next = tick && (fill_next || valid_next);
+
+  // The window bases take m(0) in the period before the fill, after the initializer, and
+  // follow the live beams from sample 1 on.
+  assign seed_next = tick && active_q && rel_next == -REL_W'(SEED_LEAD);
+  assign advance_next = tick && valid_next && index_next != 0;
 
   // WRITE DECODE
   // The low index bits are decoded once for all groups and the high bits once per group,
@@ -322,6 +333,8 @@ module lbf_delaygen
         .rst_ni           (rst_ni),
         .step_i           (step_next),
         .load_i           (load_next),
+        .seed_i           (seed_next),
+        .advance_i        (advance_next),
         .depth_term_i     (depth_term_d),
         .delay_term_i     (delay_term_d),
         .next_delay_term_i(next_delay_term_d),
@@ -330,6 +343,8 @@ module lbf_delaygen
         .write_state_i    (init_state_next),
         .step_o           (group_step[g]),
         .load_o           (group_load[g]),
+        .seed_o           (group_seed[g]),
+        .advance_o        (group_advance[g]),
         .depth_term_o     (group_depth_term[g]),
         .delay_term_o     (group_delay_term[g]),
         .next_delay_term_o(group_next_delay_term[g]),
@@ -340,6 +355,7 @@ module lbf_delaygen
 
     `LBF_ASSERT(a_copy_equal,
                 group_step[g] == step_q && group_load[g] == load_q &&
+                group_seed[g] == seed_q && group_advance[g] == advance_q &&
                 group_depth_term[g] == depth_term_q && group_delay_term[g] == delay_term_q &&
                 group_next_delay_term[g] == next_delay_term_q)
     `LBF_ASSERT(a_line_copy_equal, group_base_term[g] == base_term_q)
@@ -376,17 +392,25 @@ module lbf_delaygen
   end
 
   // WINDOW BASES
-  logic [BASE_W-1:0] base[NUM_CHANNELS];
-  lbf_tap_sel_t tap[NUM_CHANNELS][NUM_BEAMS];
+  // The bases and taps load in the second cycle of a period. The line state that decides
+  // it is stable from the tick cycle on, so the enables are registered there, once per
+  // group.
+  logic [BASE_W-1:0] base_q[NUM_CHANNELS];
+  lbf_tap_sel_t tap_q[NUM_CHANNELS][NUM_BEAMS];
   logic signed [TAP_POS_W-1:0] position[NUM_CHANNELS][NUM_BEAMS];
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_channel
     lbf_dg_base u_base (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .seed_i     (group_seed[c/GROUP_CHANNELS]),
+        .load_i     (group_load[c/GROUP_CHANNELS]),
+        .advance_i  (group_advance[c/GROUP_CHANNELS]),
         .base_term_i(group_base_term[c/GROUP_CHANNELS]),
         .delay_i    (delay[c]),
         .fault_i    (fault[c]),
-        .base_o     (base[c]),
-        .tap_o      (tap[c]),
+        .base_o     (base_q[c]),
+        .tap_o      (tap_q[c]),
         .position_o (position[c])
     );
   end
@@ -411,15 +435,17 @@ module lbf_delaygen
   logic valid_q;
   logic trk_fault_q;
   lbf_tag_t tag_q;
-  logic [BASE_W-1:0] base_q[NUM_CHANNELS];
-  lbf_tap_sel_t tap_q[NUM_CHANNELS][NUM_BEAMS];
 
-  // The bases and taps load in the second cycle of a period. The line state that decides
-  // it is stable from the tick cycle on, so the enable of the output registers is
-  // registered there, once per group.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) load_q <= 1'b0;
-    else load_q <= load_next;
+    if (!rst_ni) begin
+      load_q <= 1'b0;
+      seed_q <= 1'b0;
+      advance_q <= 1'b0;
+    end else begin
+      load_q <= load_next;
+      seed_q <= seed_next;
+      advance_q <= advance_next;
+    end
   end
 
   assign load = !tick && (fill_next || valid_next);
@@ -448,21 +474,6 @@ module lbf_delaygen
     end
   end
 
-  // A muted tap is the reset value, so no read position is presented before the first fill
-  localparam lbf_tap_sel_t TAP_MUTED = '{mute: 1'b1, offset: '0, phase: '0};
-
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_output
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        base_q[c] <= '0;
-        tap_q[c]  <= '{NUM_BEAMS{TAP_MUTED}};
-      end else if (group_load[c/GROUP_CHANNELS]) begin
-        base_q[c] <= base[c];
-        tap_q[c]  <= tap[c];
-      end
-    end
-  end
-
   assign dg_fill_o = fill_q;
   assign dg_valid_o = valid_q;
   assign dg_tag_o = tag_q;
@@ -481,27 +492,21 @@ module lbf_delaygen
   `LBF_ASSERT(a_one_waiting, admit_valid_i |-> !pending_q)
   `LBF_ASSERT(a_start_free, pending_q && !tick && until_start == '1 |-> !active_q)
   `LBF_ASSERT(a_slot_held, active_q |-> slot_valid_i[slot_q])
-  `LBF_ASSERT(a_init_before_fill,
-              !tick && active_q && rel_next == -REL_W'(WINDOW_FILL) |-> !init_busy)
+  `LBF_ASSERT(a_init_before_seed, seed_q |-> !init_busy)
   `LBF_ASSERT(a_init_in_gap, init_start_q |-> rel_q == -REL_W'(INIT_LEAD))
   `LBF_ASSERT_KNOWN(a_valid_known, dg_valid_o)
   `LBF_ASSERT_KNOWN(a_fill_known, dg_fill_o)
 
 `ifndef SYNTHESIS
-  // Read positions and bases move forward by at most one sample per output sample.
-  logic [BASE_W-1:0] last_base_q[NUM_CHANNELS];
+  // Read positions move forward by at most one sample per output sample. The window bases
+  // check their own steps.
   logic signed [TAP_POS_W-1:0] last_position_q[NUM_CHANNELS][NUM_BEAMS];
 
   always_ff @(posedge clk_i) begin
-    if (!tick && valid_next) begin
-      last_base_q <= base;
-      last_position_q <= position;
-    end
+    if (!tick && valid_next) last_position_q <= position;
   end
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_advance
-    `LBF_ASSERT(a_base_advance,
-                !tick && valid_next && index_next != 0 |-> BASE_W'(base[c] - last_base_q[c]) <= 1)
     for (genvar b = 0; b < NUM_BEAMS; b++) begin : gen_beam
       `LBF_ASSERT(a_position_advance,
                   !tick && valid_next && index_next != 0 |->

@@ -17,6 +17,7 @@ package lbf_delaygen_pkg;
 
   // TIMING
   localparam int unsigned INIT_LEAD = FRONT_GAP;  // initializer start before sample 0
+  localparam int unsigned SEED_LEAD = WINDOW_FILL + 1;  // window bases take m(0)
   localparam int signed STEP_MAX = 8;
 
   // SELF-TEST BANK

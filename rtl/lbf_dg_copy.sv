@@ -9,6 +9,8 @@ module lbf_dg_copy
     input logic rst_ni,
     input logic step_i,  // next values, as the unit's registers load them
     input logic load_i,
+    input logic seed_i,
+    input logic advance_i,
     input logic [RES_W-1:0] depth_term_i,
     input logic signed [DELAY_W-1:0] delay_term_i,
     input logic signed [DELAY_W-1:0] next_delay_term_i,
@@ -17,6 +19,8 @@ module lbf_dg_copy
     input lbf_dg_state_t write_state_i[2],
     output logic step_o,
     output logic load_o,
+    output logic seed_o,
+    output logic advance_o,
     output logic [RES_W-1:0] depth_term_o,
     output logic signed [DELAY_W-1:0] delay_term_o,
     output logic signed [DELAY_W-1:0] next_delay_term_o,
@@ -34,6 +38,8 @@ module lbf_dg_copy
     if (!rst_ni) begin
       step_o <= 1'b0;
       load_o <= 1'b0;
+      seed_o <= 1'b0;
+      advance_o <= 1'b0;
       depth_term_o <= '0;
       delay_term_o <= '0;
       next_delay_term_o <= '0;
@@ -43,6 +49,8 @@ module lbf_dg_copy
     end else begin
       step_o <= step_i;
       load_o <= load_i;
+      seed_o <= seed_i;
+      advance_o <= advance_i;
       depth_term_o <= depth_term_i;
       delay_term_o <= delay_term_i;
       next_delay_term_o <= next_delay_term_i;

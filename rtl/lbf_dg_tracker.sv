@@ -156,17 +156,20 @@ module lbf_dg_tracker
     next.step = held_step + STEP_W'(choice);
     next.residual = residual[choice+2];
     next.projection = held_projection;
-    next.fault = held_fault || miss || over;
+    next.fault = 1'b0;
   end
 
   // STATE
+  // A faulted channel-beam holds its last good state, so the step that finds the fault
+  // sets only the fault bit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= '{default: '0};
     end else if (write_i) begin
       state_q <= write_state_i;
-    end else if (s1_valid_q) begin
-      state_q[tick] <= next;
+    end else if (s1_valid_q && !held_fault) begin
+      if (miss || over) state_q[tick].fault <= 1'b1;
+      else state_q[tick] <= next;
     end
   end
 
@@ -181,5 +184,20 @@ module lbf_dg_tracker
   `LBF_ASSERT(a_root_range, step_i && !current.fault |-> root <= signed'(PRED_W'(ROOT_MAX)))
   `LBF_ASSERT(a_step_range,
               s1_valid_q |-> next.step >= -STEP_W'(STEP_MAX) && next.step <= STEP_W'(STEP_MAX))
+
+`ifndef SYNTHESIS
+  // A faulted channel-beam keeps its state until the next start state.
+  lbf_dg_state_t last_state_q[2];
+  logic [1:0] hold_q;
+
+  always_ff @(posedge clk_i) begin
+    last_state_q <= state_q;
+    hold_q <= write_i ? 2'b00 : fault_o;
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : gen_hold
+    `LBF_ASSERT(a_fault_hold, hold_q[b] |-> state_q[b] == last_state_q[b])
+  end
+`endif
 
 endmodule
