@@ -177,7 +177,7 @@ the run.
      - Driving registers
    * - ``chbuf128``
      - ``dg_fill_i``, ``dg_valid_i``, ``dg_tag_i``, ``dg_base_i``
-     - ``fill_q``, ``valid_q``, ``tag_q`` and ``base_q`` of ``lbf_delaygen``
+     - ``fill_q``, ``valid_q`` and ``tag_q`` of ``lbf_delaygen``, ``base_q`` of ``lbf_dg_base``
    * - ``chbuf128``
      - ``tb_i``
      - ``tick_q`` and ``period_q`` of ``lbf_ingest``

@@ -242,7 +242,14 @@ every field is as narrow as its range allows.
   directions the start path is below 7,841 samples, so Q(0) < 2^17. A channel-beam of a
   beam that is not a unit direction starts at Q(0) = 0.
 * The check of the beam directions takes s_b^2 + k_b^2 as 64 bits unsigned (each square
-  is at most 2^62) and M_b as 65 bits signed.
+  is at most 2^62) and M_b as 65 bits signed. The initializer compares the sum with
+  2^60 - 2^33 and 2^60 + 2^33 instead of forming M_b.
+* The initializer forms s_b Dx and k_b Dz as 49 bits and W as 50 bits signed, exact for
+  any codes. For a unit direction abs(W) < 2^47, so W fits the 48 bits above and P the
+  28-bit field. The P of a beam that is not a unit direction is never used.
+* Every channel keeps m (Window base and taps) as 16 bits signed. m(0) lies between the
+  smallest and largest first-tap position of the channel, in [-2^11, 2^14 + 2^12) even
+  for start states faulted above 2^17, and m then grows by at most N - 1 < 2^13.
 
 Minimum start depth
 ~~~~~~~~~~~~~~~~~~~
@@ -304,6 +311,13 @@ active channel-beams only.
 
 Every base advances by 0 or 1 per sample by construction.
 
+In the RTL every channel keeps m in a register. The bases take m(0) from the start states
+in the second cycle of period P0 - 34, after the initializer has finished. The fill and
+sample 0 then load F - 3 + m, and from sample 1 on the base and m move on together by 0
+or 1. The step rule compares i_min + i_max of the live beams with 2 m + 2, which is
+m* > m. Both sets of offsets, for m and for m + 1, are formed from the register, so the
+compare only selects between them.
+
 The channel buffer needs the base only relative to the current period T, and 15 bits
 carry that difference exactly. During sample n, T - b = L - 5 + n - m, and during the
 fill T - b = L - 5 - k - m(0) for k = 1 to 32. Since m advances by 0 or 1 per sample,
@@ -331,6 +345,8 @@ FE_LEAD = 8.
    * - P0 - 256 to P0 - 120
      - the initializer runs, and the last start state is written in period P0 - 120
        (at 128 channels)
+   * - P0 - 34
+     - the window bases take m(0) from the start states
    * - P0 - 32 to P0 - 1
      - ``dg_fill_o`` high, ``dg_base_o`` carries the bases of sample 0, ``dg_valid_o`` low
    * - P0 + n, n = 0 to N - 1
@@ -369,7 +385,13 @@ Z(0) - y^2 it forms
 
 It also forms M_b for the four beams of the line and marks the beams that are not unit
 directions. The start states of their channel-beams are written with Q(0) = 0,
-v(0) = 0, e(0) = 0 and the fault bit set.
+v(0) = 0, e(0) = 0, P = 0 and the fault bit set.
+
+One squarer serves the eight codes of the line. It takes one code per cycle from the
+initializer start, sin and cos of beams 0 to 3, as three 16 x 16 products (s = 2^16 h + l
+gives s^2 = 2^32 h^2 + 2^17 h l + l^2), and adds the two squares of a beam in two halves
+over two cycles. The verdict of beam 3 is ready 14 cycles after the start, three cycles
+before the first start state is formed, so the check adds no time to the initializer.
 
 If v(0) lies outside [-8, 8] it is clamped to that range and the channel-beam is faulted
 from sample 0 on, and its state holds from there. A
@@ -379,7 +401,8 @@ Q(1) exceeds it faults in the first tracker step.
 The initializer takes its first channel-beams in the second cycle of period P0 - 256,
 and the pipeline writes a start state 17 cycles after it takes the channel-beams. It is
 busy for 2 ``NUM_CHANNELS`` + 18 cycles, 137 periods at 128 channels. The first fill base
-is formed in period P0 - 33, so 86 periods of the gap G are left over.
+is formed in period P0 - 33, one period after the window bases take m(0), so 85
+periods of the gap G are left over.
 
 Tracker datapaths
 -----------------
@@ -392,11 +415,12 @@ beams 2 h and 2 h + 1, one in each cycle of a period, in a two-stage pipeline:
    cycle).
 #. compare, select and update of the second beam (next tick cycle).
 
-The step to sample n runs in period P0 + n - 2, for n = 1 to N - 1. All four beams of a
-channel hold sample n during the second cycle of period P0 + n - 1, when the window base
-and taps are formed and registered for period P0 + n. Because the state holds q rather
-than Q, that last cycle needs no adder before the spread of the four beams, and one
-15-bit adder after it forms the base.
+The step to sample n runs in period P0 + n - 2, for n = 1 to N - 1. A step that finds a
+fault writes only the fault bit, and a faulted channel-beam's state is not written again
+until the next start state. All four beams of a channel hold sample n during the second
+cycle of period P0 + n - 1, when the window base and taps are formed and registered for
+period P0 + n. Because the state holds q rather than Q, that last cycle needs no adder
+before the spread of the four beams, and no adder follows the compare with m.
 
 We checked the stages with Yosys and OpenSTA on the SG13G2 slow corner (1.08 V, 125 C),
 without wires:
@@ -419,6 +443,37 @@ without wires:
 
 The 256 tracker datapaths of the 128-channel build are therefore about 10.7 mm^2, the
 largest part of the delay generator.
+
+The s1.30 codes, the direction check and the window base register were timed as a whole
+unit with ``syn/run.sh delaygen16 lbf_delaygen 16`` (the script of ``make synth``, with
+the fanout repair) on revision ``1e5faec``, against the same run on ``421eb74`` before
+them. The per-part paths are OpenSTA's worst path to the flops of each part, read from
+the synthesized netlist before the repair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``delaygen16``
+     - ``421eb74``
+     - ``1e5faec``
+   * - worst setup slack (between flops)
+     - +4.32 ns (+4.94 ns)
+     - +4.34 ns (+4.42 ns)
+   * - longest path into the initializer
+     - 9.6 ns (a root stage)
+     - 11.2 ns (the 32 x 17 product k_b Dz)
+   * - longest path into a tracker
+     - 9.8 ns
+     - 9.6 ns
+   * - longest path into a base or tap register
+     - 10.6 ns
+     - 9.8 ns
+   * - cells, flops
+     - 175,922, 12,268
+     - 188,405, 12,995
+   * - area of the initializer, of one channel's base and taps
+     - 0.539 mm^2, 0.011 mm^2 (without its output registers)
+     - 0.656 mm^2, 0.017 mm^2 (with them)
 
 Latency of a steered frame
 --------------------------
@@ -525,6 +580,9 @@ channels, in an ``lbf_dg_copy``:
    * - ``load_q``
      - 1
      - the group's output registers (376 flops)
+   * - ``seed_q``, ``advance_q``
+     - 2
+     - the group's eight window bases
    * - ``base_term_q``
      - 15
      - the group's eight window bases
@@ -545,7 +603,7 @@ initializer and the assertions, and each copy is a module instance of its own so
 synthesis keeps the copies apart. The copies do not change the cycle of any step, write
 or output.
 
-The copies add 265 flops per group, 4,240 at 128 channels. With all eight, ``delaygen128``
+The copies add 267 flops per group, 4,272 at 128 channels. With all eight, ``delaygen128``
 on revision ``7d3d931`` meets 64 MHz with +3.71 ns of setup slack (+4.61 ns between
 flops), again timed without the fanout repair, and counts 72,305 flops. That revision
 carried the base as 32 bits and kept 346 flops per group copy.
@@ -571,24 +629,27 @@ channel-beams). A tracker datapath holds two channel-beams.
    * - output registers (base 15 per channel, taps 8)
      - 11.75
      - 6,016
+   * - window base state m (16 per channel)
+     - 4
+     - 2,048
    * - line control and enable
      - 
-     - 132
-   * - group copies (265 per group of eight channels)
+     - 134
+   * - group copies (267 per group of eight channels)
      - 8.3
-     - 4,240
-   * - line initializer with four roots
+     - 4,272
+   * - line initializer with four roots and the direction check
      - 
-     - 4,050
+     - 4,517
    * - delay generator
-     - 126.5
-     - 68,966
+     - 130.6
+     - 71,515
    * - aperture unit (aperture section)
      - 77
      - 40,807
    * - both units
-     - 203.5
-     - 109,773
+     - 207.6
+     - 112,322
 
 The architecture plans about 100 state bits per channel-beam and about 70k flops for the
 trackers and the aperture state together. The tracker state alone fits, at 82 bits. We
@@ -612,10 +673,11 @@ Reset drops the waiting line and the running one. Right after reset the unit is 
   ``dg_base_o`` are zero and every ``dg_tap_o`` is muted ({1, 0, 0}). The outputs keep
   these values until the fill of the first line admitted after reset.
 * The initializer is not busy and writes no tracker state until that line starts.
-* Every tracker state, the line registers and the group copies are zero.
+* Every tracker state, the line registers, the window base registers (m, base and taps)
+  and the group copies are zero, with the taps muted.
 
-The arithmetic stage registers of the initializer and its square roots, and the d and Qp
-stage of each tracker, are not reset. They are loaded in every cycle and read only under
+The arithmetic stage registers of the initializer, its square roots and its direction
+check, and the d and Qp stage of each tracker, are not reset. They are loaded in every cycle and read only under
 their valid bits, and leaving them out keeps 12,032 flops of the tracker stages alone off
 the reset tree at 128 channels. An admit in the first cycle after reset is taken.
 
@@ -625,8 +687,9 @@ Assertions
 * Every channel-beam's first-tap position and every base advance by 0 or 1 from one
   sample to the next, and a faulted channel-beam's state holds.
 * Offsets of unmuted channel-beams are 0 to 4.
-* The initializer has finished before the fill starts, and no admit arrives while another
-  admitted line still waits.
+* The initializer has finished before the window bases take m(0), the direction check
+  has finished before the first start state is written, and no admit arrives while
+  another admitted line still waits.
 * ``dg_valid_o`` and ``dg_fill_o`` are high only in tick cycles and never together.
 * The line's slot is valid while the delay generator works on it.
 * Every group copy equals its source in every cycle, and a group writes at most one
