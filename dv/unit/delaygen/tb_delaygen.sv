@@ -4,7 +4,7 @@ module tb_delaygen;
 
   parameter int unsigned NUM_CHANNELS = 16;
 
-  localparam int unsigned MAX_LINES = 16;
+  localparam int unsigned MAX_LINES = 32;
   localparam int unsigned ADMIT_CYCLES = 8;  // fire to admit pulse, as in the line sequencer
   localparam int unsigned RELEASE_PERIODS = 600;  // last sample to slot release
 
