@@ -39,8 +39,9 @@ def parse(path):
                               dead=dead, beams=[]))
         elif f[0] == "B":
             ox, oz, s, k = map(int, f[2:])
-            lines[-1]["beams"].append((signed(ox, 16), signed(oz, 16), signed(s, 22),
-                                       signed(k, 22)))
+            # the aperture reads the s1.30 codes shifted right by 10 bits
+            lines[-1]["beams"].append((signed(ox, 16), signed(oz, 16), signed(s, 32) >> 10,
+                                       signed(k, 32) >> 10))
         elif f[0] == "AP":
             period, slot, index, first, last = map(int, f[1:])
             current = dict(period=period, slot=slot, index=index, first=first, last=last,

@@ -92,15 +92,15 @@ module tb_apod
   end
 
   // CONFIGURATION
-  // Beam directions are unit vectors at random angles up to 45 degrees, rounded to s1.20.
+  // Beam directions are unit vectors at random angles up to 45 degrees, rounded to s1.30.
   function automatic lbf_beam_geom_t random_beam();
     lbf_beam_geom_t beam;
     real angle;
     angle = (real'($urandom_range(0, 2000)) - 1000.0) / 1000.0 * 0.7854;
     beam.origin.x = POS_W'(int'($urandom_range(0, 1200)) - 600);
     beam.origin.z = POS_W'(int'($urandom_range(0, 64)) - 32);
-    beam.sin_theta = DIR_W'(int'($floor($sin(angle) * 1048576.0 + 0.5)));
-    beam.cos_theta = DIR_W'(int'($floor($cos(angle) * 1048576.0 + 0.5)));
+    beam.sin_theta = DIR_W'(longint'($floor($sin(angle) * 1073741824.0 + 0.5)));
+    beam.cos_theta = DIR_W'(longint'($floor($cos(angle) * 1073741824.0 + 0.5)));
     return beam;
   endfunction
 
@@ -136,7 +136,7 @@ module tb_apod
       d.entry.beam[b].origin.x  = POS_W'(int'(elem[bank][b].x) - EXACT_DX[b]);
       d.entry.beam[b].origin.z  = '0;
       d.entry.beam[b].sin_theta = '0;
-      d.entry.beam[b].cos_theta = DIR_W'(1 << 20);
+      d.entry.beam[b].cos_theta = DIR_W'(1 << 30);
     end
   endtask
 
@@ -209,8 +209,8 @@ module tb_apod
       int cosine;
       ox = int'(unsigned'(d.entry.beam[b].origin.x));
       oz = int'(unsigned'(d.entry.beam[b].origin.z));
-      sine = int'(unsigned'(d.entry.beam[b].sin_theta));
-      cosine = int'(unsigned'(d.entry.beam[b].cos_theta));
+      sine = int'(d.entry.beam[b].sin_theta);
+      cosine = int'(d.entry.beam[b].cos_theta);
       $fwrite(trace, "B %0d %0d %0d %0d %0d\n", b, ox, oz, sine, cosine);
     end
     free_period  = d.fire_period + d.entry.latency - FE_LEAD + d.entry.num_samples;

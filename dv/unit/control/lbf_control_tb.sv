@@ -478,8 +478,8 @@ module lbf_control_tb;
     end
     for (int b = 0; b < NUM_BEAMS; b++) begin
       if (d.entry.beam[b].origin != images[index][base+2+3*b] ||
-          d.entry.beam[b].sin_theta != images[index][base+3+3*b][21:0] ||
-          d.entry.beam[b].cos_theta != images[index][base+4+3*b][21:0]) begin
+          32'(d.entry.beam[b].sin_theta) != images[index][base+3+3*b] ||
+          32'(d.entry.beam[b].cos_theta) != images[index][base+4+3*b]) begin
         fail($sformatf("line %0d: beam %0d geometry differs", d.line_index, b));
       end
     end

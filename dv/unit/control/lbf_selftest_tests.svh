@@ -13,8 +13,8 @@ localparam logic [31:0] EXPECTED_SIGNATURE =
 
 localparam int ARRIVAL_MODEL[16] = '{101, 97, 92, 89, 86, 83, 81, 80, 80, 81, 82, 85, 88, 91, 95, 99};
 localparam int PULSE_MODEL[5] = '{-400, 900, 1800, 900, -400};
-localparam int SIN_MODEL[4] = '{-27449, -9150, 9150, 27449};
-localparam int COS_MODEL[4] = '{1048217, 1048536, 1048536, 1048217};
+localparam int SIN_MODEL[4] = '{-28_107_284, -9_370_046, 9_370_046, 28_107_284};
+localparam int COS_MODEL[4] = '{1_073_373_879, 1_073_700_939, 1_073_700_939, 1_073_373_879};
 localparam int LEVEL_FACTOR_MODEL[8] = '{0, 1, 1, -2, 1, -1, 1, -1};
 
 function automatic int echo_model(int lane, int k);
@@ -89,8 +89,8 @@ task automatic check_test_desc(input lbf_desc_t d, input int slot);
       d.entry.latency != 512)
     fail("test line entry");
   for (int b = 0; b < NUM_BEAMS; b++) begin
-    if (d.entry.beam[b].origin != '0 || int'(d.entry.beam[b].sin_theta) != SIN_MODEL[b] ||
-        int'(d.entry.beam[b].cos_theta) != COS_MODEL[b])
+    if (d.entry.beam[b].origin != '0 || 32'(d.entry.beam[b].sin_theta) != 32'(SIN_MODEL[b]) ||
+        32'(d.entry.beam[b].cos_theta) != 32'(COS_MODEL[b]))
       fail($sformatf("test line beam %0d", b));
   end
   if (d.num_blocks != 2) fail("test line blocks");
