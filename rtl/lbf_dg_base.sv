@@ -92,7 +92,8 @@ module lbf_dg_base
 
   // OFFSETS AND MUTES
   // Both offsets, for a base that holds and for one that moves on, are formed from the
-  // registered base so that the step decides only the final select.
+  // registered m so that the step decides only the final select.
+  logic signed [SPREAD_W-1:0] relative[NUM_BEAMS];  // i - m
   lbf_tap_sel_t tap_hold[NUM_BEAMS];
   lbf_tap_sel_t tap_move[NUM_BEAMS];
 
@@ -104,10 +105,9 @@ module lbf_dg_base
 
   always_comb begin
     for (int b = 0; b < NUM_BEAMS; b++) begin
-      tap_hold[b] = tap_select(SPREAD_W'(position[b]) - SPREAD_W'(middle_q) + SPREAD_W'(2), fault_i[b],
-                               delay_i[b][PHASE_W-1:0]);
-      tap_move[b] = tap_select(SPREAD_W'(position[b]) - SPREAD_W'(middle_q) + SPREAD_W'(1), fault_i[b],
-                               delay_i[b][PHASE_W-1:0]);
+      relative[b] = SPREAD_W'(position[b]) - SPREAD_W'(middle_q);
+      tap_hold[b] = tap_select(relative[b] + SPREAD_W'(2), fault_i[b], delay_i[b][PHASE_W-1:0]);
+      tap_move[b] = tap_select(relative[b] + SPREAD_W'(1), fault_i[b], delay_i[b][PHASE_W-1:0]);
     end
   end
 
@@ -135,6 +135,17 @@ module lbf_dg_base
 
   // ASSERTIONS
   `LBF_ASSERT(a_advance_loads, advance_i |-> load_i && !seed_i)
-  `LBF_ASSERT(a_base_advance, advance_i |=> BASE_W'(base_q - $past(base_q)) <= BASE_W'(1))
+
+`ifndef SYNTHESIS
+  logic [BASE_W-1:0] last_base_q;
+  logic advanced_q;
+
+  always_ff @(posedge clk_i) begin
+    last_base_q <= base_q;
+    advanced_q  <= advance_i;
+  end
+
+  `LBF_ASSERT(a_base_advance, advanced_q |-> BASE_W'(base_q - last_base_q) <= BASE_W'(1))
+`endif
 
 endmodule
