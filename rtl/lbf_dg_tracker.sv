@@ -186,17 +186,26 @@ module lbf_dg_tracker
               s1_valid_q |-> next.step >= -STEP_W'(STEP_MAX) && next.step <= STEP_W'(STEP_MAX))
 
 `ifndef SYNTHESIS
-  // A faulted channel-beam keeps its state until the next start state.
+  // From the step that finds a fault to the next start state, only the fault bit changes.
   lbf_dg_state_t last_state_q[2];
   logic [1:0] hold_q;
 
   always_ff @(posedge clk_i) begin
     last_state_q <= state_q;
-    hold_q <= write_i ? 2'b00 : fault_o;
+    for (int b = 0; b < 2; b++) begin
+      hold_q[b] <= !write_i && (state_q[b].fault || (s1_valid_q && tick == 1'(b) && (miss || over)));
+    end
   end
 
   for (genvar b = 0; b < 2; b++) begin : gen_hold
-    `LBF_ASSERT(a_fault_hold, hold_q[b] |-> state_q[b] == last_state_q[b])
+    lbf_dg_state_t held;
+
+    always_comb begin
+      held = last_state_q[b];
+      held.fault = 1'b1;
+    end
+
+    `LBF_ASSERT(a_fault_hold, hold_q[b] |-> state_q[b] == held)
   end
 `endif
 
