@@ -685,7 +685,8 @@ Assertions
 ----------
 
 * Every channel-beam's first-tap position and every base advance by 0 or 1 from one
-  sample to the next, and a faulted channel-beam's state holds.
+  sample to the next, and a faulted channel-beam's state holds (the step that finds the
+  fault changes only the fault bit).
 * Offsets of unmuted channel-beams are 0 to 4.
 * The initializer has finished before the window bases take m(0), the direction check
   has finished before the first start state is written, and no admit arrives while
@@ -738,7 +739,7 @@ of 8,704. A NumPy script generates the tables and checks every output:
        (Q = 2^17, no fault), a line whose paths end beyond 8,192 samples, and a line with
        the largest direction codes, whose start roots pass 2^17
 
-Results of these tests on the current RTL:
+Results of these tests on revision ``dfc38a8``, run with ``dv/run.py``:
 
 .. list-table::
    :header-rows: 1
@@ -747,14 +748,20 @@ Results of these tests on the current RTL:
      - Largest delay error (samples)
      - Bound
    * - ``dg_unit16``
-     - 0.031761
+     - 0.031410
      - 0.033203
    * - ``dg_unit128``
-     - 0.031589
+     - 0.031407
      - 0.033203
    * - ``dg_reset16``
-     - 0.031576
+     - 0.031399
      - 0.033203
    * - ``dg_limit16``
-     - 0.032168
+     - 0.031435
+     - 0.033203
+   * - ``dg_fault16``
+     - 0.031376
+     - 0.033203
+   * - ``dg_corner16``
+     - 0.031397
      - 0.033203
