@@ -446,7 +446,7 @@ largest part of the delay generator.
 
 The s1.30 codes, the direction check and the window base register were timed as a whole
 unit with ``syn/run.sh delaygen16 lbf_delaygen 16`` (the script of ``make synth``, with
-the fanout repair) on revision ``1e5faec``, against the same run on ``421eb74`` before
+the fanout repair) on revision ``8984e86``, against the same run on ``421eb74`` before
 them. The per-part paths are OpenSTA's worst path to the flops of each part, read from
 the synthesized netlist before the repair.
 
@@ -455,10 +455,10 @@ the synthesized netlist before the repair.
 
    * - ``delaygen16``
      - ``421eb74``
-     - ``1e5faec``
+     - ``8984e86``
    * - worst setup slack (between flops)
      - +4.32 ns (+4.94 ns)
-     - +4.34 ns (+4.42 ns)
+     - +4.19 ns (+4.42 ns)
    * - longest path into the initializer
      - 9.6 ns (a root stage)
      - 11.2 ns (the 32 x 17 product k_b Dz)
@@ -470,7 +470,7 @@ the synthesized netlist before the repair.
      - 9.8 ns
    * - cells, flops
      - 175,922, 12,268
-     - 188,405, 12,995
+     - 188,414, 12,995
    * - area of the initializer, of one channel's base and taps
      - 0.539 mm^2, 0.011 mm^2 (without its output registers)
      - 0.656 mm^2, 0.017 mm^2 (with them)
