@@ -190,18 +190,19 @@ def norm_edge(origin, theta, side):
     return inside, outside
 
 
-def corner_line(rng, channels):
+def corner_line(rng, channels, index):
     """A random line at the corners of the fields, within 45 degrees of steering.
 
     Elements and origins span the extreme position codes on both sides, START_DEPTH is
-    the largest code and t0 an extreme code or a random one. The line is redrawn until
-    every element lies at least 45 degrees off the beam as seen from the origin, the
-    domain of the error budget.
+    the largest code and t0 an extreme code or a random one. Lines alternate between
+    linear and convex and cycle through steering of +45 degrees, -45 degrees and a random
+    angle. A line is redrawn until every element lies at least 45 degrees off the beam as
+    seen from its origin, the domain of the error budget.
     """
     while True:
-        convex = rng.random() < 0.5
+        convex = index % 2 == 1
         t0 = int(rng.choice([POS_MIN, POS_MAX, rng.integers(POS_MIN, POS_MAX + 1)]))
-        steer = [-45.0, 45.0, rng.uniform(-45.0, 45.0)][int(rng.integers(3))]
+        steer = [45.0, -45.0, rng.uniform(-45.0, 45.0)][index % 3]
         turn = rng.choice([0.0, 0.01, 0.5])
         if convex:
             half = float(rng.choice([14.5, 30.0, 60.0, 90.0]))
@@ -294,7 +295,7 @@ def build_cases(channels, kind, seed=1):
         ]
     elif kind == "corner":
         rng = np.random.default_rng(seed)
-        lines = [corner_line(rng, channels) for _ in range(CORNER_LINES)]
+        lines = [corner_line(rng, channels, index) for index in range(CORNER_LINES)]
     elif kind == "reset":
         # The second line is cut by a reset, the third is admitted right after it
         lines = [
