@@ -637,15 +637,25 @@ Verification
 
 The unit testbench in ``dv/unit/delaygen`` drives descriptors for linear, steered (+-45
 degrees), phased and convex geometry over full 8,192-sample lines, back to back at a PRI
-of 8,704. A NumPy script generates the tables and checks every output:
+of 8,704. Direction codes are round(sin theta 2^30) and round(cos theta 2^30) unless a
+line says otherwise. A NumPy script generates the tables and checks every output:
 
-* bit-exactly against an integer model of this section (bases, taps, mutes and faults),
+* bit-exactly against an integer model of this section (bases, taps, mutes and fault
+  pulses), in which faulted channel-beams hold and only live beams set the base,
+* that every base advances by 0 or 1 per sample,
 * every unmuted applied delay within 1/32 + 1/512 sample of the double-precision delay of
   the geometry, computed with the angle of the codes, atan2(s_b, k_b),
 * the fill and sample timing above,
 * the reset values of the outputs up to the first fill after each reset,
 * that the initializer is busy and writes only after a line start, for at most
   2 ``NUM_CHANNELS`` + 18 cycles, and writes every tracker datapath once and in order.
+
+The script also checks its own model, before the simulation, against the exact rounded
+root of Z and the 2^17 limit, and checks that the lines of ``dg_limit16`` and
+``dg_fault16`` reach the cases they were built for. For every line with a fault it prints
+how many faults fall in mid-line beside a live beam, how many channels end with every
+beam faulted, and in how many samples the base lags behind or stays ahead of the middle
+of the live beams.
 
 .. list-table::
    :header-rows: 1
@@ -673,9 +683,28 @@ of 8,704. A NumPy script generates the tables and checks every output:
      - ``START_DEPTH`` 4,095 with elements, origins and t0 at the extreme codes: two
        linear and two convex lines whose longest paths end in [8,191.97, 8,192) samples
        (Q = 2^17, no fault), a line whose paths end beyond 8,192 samples, and a line with
-       the largest direction codes, whose start roots pass 2^17
+       the largest direction codes, none of them a unit direction, so that no channel has
+       a live beam
+   * - ``dg_fault16``
+     - 16
+     - two lines of two unit beams beside two that are not unit directions: s = k =
+       2^31 - 1 and M = 2^33 + 1,288 in one, s = k = -2^31 (squares summing to 2^63) and
+       M = -2^33 - 3,342 in the other, with unit beams at M = 2^33 - 10,188 and
+       M = -2^33 + 6,405. A line at ``START_DEPTH`` 4,095 whose beams cross 8,192 samples
+       a few samples apart from sample 3,999 on, so that each fault leaves live beams
+       within 4 samples and 14 channels end with all beams faulted. A start depth of 0.5
+       sample where a low beam faults and the base catches up with the live beams. A line
+       of codes that are none of them unit directions (zero, and -2^31 or 2^31 - 1 in
+       either field).
+   * - ``dg_corner16``
+     - 16
+     - ``make regress``: 24 random lines (seed 5) at ``START_DEPTH`` 4,095, alternately
+       on a linear array and a convex arc at the extreme position codes, steered +45, -45
+       degrees and at random, with origins and t0 at the extreme codes or random. Every
+       element lies at least 45 degrees off its beam. Paths that pass 8,192 samples fault.
 
-Results of these tests on the current RTL:
+Results of these tests on revision ``1e5faec`` of the RTL (``make test``, and ``make
+regress`` for ``dg_unit128`` and ``dg_corner16``):
 
 .. list-table::
    :header-rows: 1
@@ -684,14 +713,20 @@ Results of these tests on the current RTL:
      - Largest delay error (samples)
      - Bound
    * - ``dg_unit16``
-     - 0.031761
+     - 0.031410
      - 0.033203
    * - ``dg_unit128``
-     - 0.031589
+     - 0.031407
      - 0.033203
    * - ``dg_reset16``
-     - 0.031576
+     - 0.031399
      - 0.033203
    * - ``dg_limit16``
-     - 0.032168
+     - 0.031435
+     - 0.033203
+   * - ``dg_fault16``
+     - 0.031376
+     - 0.033203
+   * - ``dg_corner16``
+     - 0.031400
      - 0.033203
