@@ -90,8 +90,8 @@ formal:
 	python3 dv/formal_bugs.py || failed=1; \
 	exit $$failed
 
-# The recorded proof of the deliberate test bug that the self-test cannot catch is checked
-# against the hashes of its inputs here too.
+# The recorded proofs of the deliberate test bugs that the self-test cannot catch are
+# checked against the hashes of their inputs here too.
 mutants:
 	python3 dv/selftest_proofs/prove.py --check
 	python3 dv/mutants/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS) --threads $(if $(filter 1 2,$(MUTANT_JOBS)),1,2))

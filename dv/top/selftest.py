@@ -20,6 +20,7 @@ RUNNING, DONE, PASS, FAIL, TIMEOUT = 1, 2, 4, 8, 16
 RESULT = DONE | PASS | FAIL | RUNNING | TIMEOUT
 IRQ_FROZEN = 1 << 5
 BUGS = t.ROOT / "dv" / "selftest_bugs.tsv"
+PROVED = t.ROOT / "dv" / "selftest_proofs" / "proofs.tsv"
 BUG_FIELDS = ["id", "file", "line", "old", "new", "fault"]
 FRONT_END = ("rtl/lbf_delaygen.sv", "rtl/lbf_dg_base.sv", "rtl/lbf_dg_init.sv",
              "rtl/lbf_dg_isqrt.sv", "rtl/lbf_dg_tracker.sv", "rtl/lbf_apod.sv",
@@ -419,8 +420,12 @@ def draw(count):
     sys.path.insert(0, str(t.ROOT / "dv" / "mutants"))
     import mutants
 
+    # Rows proved equivalent have left the table but keep their ids and lines.
     bugs = read_bugs()
+    proved = [row.split("\t") for row in PROVED.read_text().splitlines()
+              if row and not row.startswith("#") and not row.startswith("id\t")]
     taken = {(b["file"], b["old"].strip()) for b in bugs.values()}
+    taken |= {(row[1], row[3].strip()) for row in proved}
     pool = [c for path in FRONT_END for c in mutants.candidates(path)]
     source = t.ROOT / "build" / "selftest_bugs" / f"seed_{DRAW_SEED}"
     source.parent.mkdir(parents=True, exist_ok=True)
@@ -431,7 +436,8 @@ def draw(count):
     revision = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=t.ROOT, text=True,
                               capture_output=True, check=True).stdout.strip()
     lines = BUGS.read_text().rstrip("\n").split("\n")
-    number = sum(1 for b in bugs if b.startswith("f"))
+    number = max([int(b[1:]) for b in bugs if b.startswith("f")] +
+                 [int(row[0][1:]) for row in proved if row[0].startswith("f")] + [0])
     for rank, index in enumerate(order):
         path, line, kind, old, new = pool[int(index)]
         if count == 0:
