@@ -454,7 +454,7 @@ beam sum at 8 channels have not been run on this flow. The earlier runs are list
 | Run | Top | NUM_CHANNELS | Cells | Area (mm^2) | Utilization (%) | Macros | Setup slow WNS / TNS (ns) | Hold slow WNS / TNS (ns) | Setup fast WNS / TNS (ns) | Hold fast WNS / TNS (ns) | Router DRC | Unrouted nets | Last stage | Parasitics | Minutes | Revision |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `packer` | `lbf_packer` | default | 4087 | 0.286 | 54.4 | 3 | 0.892 / 0.000 | 0.250 / 0.000 | 3.943 / 0.000 | 0.053 / 0.000 | 0 | 0 | finish | spef | 51 | `fb1ec31` |
-| `cascade` | `lbf_cascade` | default | 27272 | 0.734 | 52.8 | 4 | 2.029 / 0.000 | -0.000 / -0.000 | 7.284 / 0.000 | -0.028 / -0.049 | 0 | 0 | finish | spef | 132 | `fb1ec31` |
+| `cascade` | `lbf_cascade` | default | 27522 | 0.738 | 53.1 | 4 | 1.300 / 0.000 | 0.368 / 0.000 | 6.865 / 0.000 | 0.181 / 0.000 | 0 | 0 | finish | spef | 74 | `381a76d` |
 | `framer` | `lbf_ols_framer` | default | 11490 | 1.310 | 54.8 | 13 | 3.001 / 0.000 | 0.327 / 0.000 | 7.685 / 0.000 | 0.105 / 0.000 | 0 | 0 | finish | spef | 58 | `381a76d` |
 | `fft` | `lbf_fft` | default | 139151 | 2.071 | 43.9 | 0 | 4.264 / 0.000 | 0.424 / 0.000 | 8.820 / 0.000 | 0.120 / 0.000 | not routed | not routed | global route (stopped in 5_2_route, exit 2) | placement | 61 | `381a76d` |
 | `specfilt` | `lbf_specfilt` | default | 98794 | 1.690 | 29.5 | 8 | 3.975 / 0.000 | 0.352 / 0.000 | 8.039 / 0.000 | 0.201 / 0.000 | not routed | not routed | global route (stopped in 5_2_route, exit 143) | placement | 85 | `381a76d` |
