@@ -116,11 +116,11 @@ def decode_entry(words):
 def entry_words(num_samples, decimation=1, partitions=1, discard=0, t0=0, latency=464,
                 beams=None):
     """Scan entry words from fields, with beams as (origin word, sin code, cos code)."""
-    beams = beams or [(0, 0, 1 << 20)] * 4
+    beams = beams or [(0, 0, 1 << 30)] * 4
     words = [num_samples | (decimation << 14) | ((partitions - 1) << 16) | (discard << 18),
              (t0 & 0xFFFF) | (latency << 16)]
     for origin, sin_code, cos_code in beams:
-        words += [origin & 0xFFFFFFFF, sin_code & 0x3FFFFF, cos_code & 0x3FFFFF]
+        words += [origin & 0xFFFFFFFF, sin_code & 0xFFFFFFFF, cos_code & 0xFFFFFFFF]
     return words + [0, 0]
 
 

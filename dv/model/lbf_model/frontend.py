@@ -11,6 +11,12 @@ FE_LEAD = 8
 BUF_DEPTH = 1024
 SUM_W = 24
 WRAP_W = 28  # tracker word width
+DIR_W = 32  # s1.30 direction codes
+PROJECTION_SHIFT = 22
+UNIT_NORM = 1 << 60  # s^2 + k^2 of a unit direction
+UNIT_TOLERANCE = 1 << 33
+ROOT_LIMIT = 1 << 17  # largest Q of a legal path
+APERTURE_DIR_SHIFT = 10  # the aperture unit reads the codes as 2^-20
 
 
 def signed(value, width):
@@ -24,7 +30,7 @@ def wrap(value):
 
 def isqrt(value):
     """Integer square root of a non-negative int64 array (largest y with y * y <= value)."""
-    value = np.asarray(value, dtype=np.int64)
+    value = np.maximum(np.asarray(value, dtype=np.int64), 0)
     root = np.floor(np.sqrt(value.astype(np.float64))).astype(np.int64)
     for _ in range(2):
         root = np.where(root * root > value, root - 1, root)
@@ -43,7 +49,7 @@ class Entry:
     latency: int
     origin_x: np.ndarray  # [beam] s11.4 codes
     origin_z: np.ndarray
-    sin_theta: np.ndarray  # [beam] s1.20 codes
+    sin_theta: np.ndarray  # [beam] s1.30 codes
     cos_theta: np.ndarray
 
 
@@ -58,8 +64,8 @@ def decode_entry(words):
                  latency=(word1 >> 16) & 0x3FF,
                  origin_x=signed([b[0] for b in beams], 16),
                  origin_z=signed([b[0] >> 16 for b in beams], 16),
-                 sin_theta=signed([b[1] for b in beams], 22),
-                 cos_theta=signed([b[2] for b in beams], 22))
+                 sin_theta=signed([b[1] for b in beams], DIR_W),
+                 cos_theta=signed([b[2] for b in beams], DIR_W))
 
 
 def decode_elements(words):
@@ -79,11 +85,18 @@ class Delays:
     mute: np.ndarray  # [channel, beam, n] window or fault mute
 
 
+def unit_directions(entry):
+    """Beams whose codes pass the unit-direction check abs(s^2 + k^2 - 2^60) <= 2^33."""
+    norm = [int(s) * int(s) + int(k) * int(k) - UNIT_NORM
+            for s, k in zip(entry.sin_theta, entry.cos_theta)]
+    return np.array([abs(m) <= UNIT_TOLERANCE for m in norm], dtype=bool)
+
+
 def line_constants(elem_x, elem_z, entry):
     dx = entry.origin_x[None, :] - elem_x[:, None]
     dz = entry.origin_z[None, :] - elem_z[:, None]
     w = entry.sin_theta[None, :] * dx + entry.cos_theta[None, :] * dz
-    projection = (w + (1 << 11)) >> 12
+    projection = (w + (1 << (PROJECTION_SHIFT - 1))) >> PROJECTION_SHIFT
     return dx, dz, projection
 
 
@@ -100,7 +113,10 @@ def exact_q(elem_x, elem_z, entry, start_depth):
 
 
 def track(elem_x, elem_z, entry, start_depth):
-    """Tracker of the delay generator, step by step, with its candidate limits."""
+    """Tracker of the delay generator, step by step, with its candidate limits.
+
+    A faulted channel-beam holds the state of its last good sample, so its q stays put.
+    """
     dx, dz, projection = line_constants(elem_x, elem_z, entry)
     num = entry.num_samples
     shape = dx.shape
@@ -110,13 +126,21 @@ def track(elem_x, elem_z, entry, start_depth):
     z1 = z_of(dx, dz, projection, start_depth + 1)
     q_root = (isqrt(z0) + 2) >> 2
     step = ((isqrt(z1) + 2) >> 2) - q_root
-    fault = (step < -8) | (step > 8)
+    fault = (step < -8) | (step > 8) | (q_root > ROOT_LIMIT)
     step = np.clip(step, -8, 8)
     residual = wrap(z0 - 16 * q_root * q_root)
 
-    roots = np.zeros(shape + (num,), dtype=np.int64)
+    # Beams that are not unit directions start from zero, faulted
+    unit = np.broadcast_to(unit_directions(entry)[None, :], shape)
+    q_root = np.where(unit, q_root, 0)
+    step = np.where(unit, step, 0)
+    residual = np.where(unit, residual, 0)
+    fault = fault | ~unit
+
+    q_state = entry.t0 + 8 * start_depth + q_root
+    q = np.zeros(shape + (num,), dtype=np.int64)
     faults = np.zeros(shape + (num,), dtype=bool)
-    roots[..., 0] = q_root
+    q[..., 0] = q_state
     faults[..., 0] = fault
     first_fault = np.zeros(num, dtype=bool)
     first_fault[0] = fault.any()
@@ -139,24 +163,40 @@ def track(elem_x, elem_z, entry, start_depth):
         above = d >= upper_high
         j = np.clip(bracket, j_low, j_high)
         j = np.where(below, j_low, np.where(above, j_high, j))
-        new_fault = (below | above) & ~fault
-        fault = fault | below | above
+        beyond = predicted + j > ROOT_LIMIT
+        new_fault = (below | above | beyond) & ~fault
+        fault = fault | new_fault
         first_fault[n + 1] = new_fault.any()
-        q_root = predicted + j
-        step = step + j
-        residual = wrap(d - 32 * j * predicted - 16 * j * j)
-        roots[..., n + 1] = q_root
+
+        # Only good steps write the state
+        good = ~fault
+        q_state = np.where(good, entry.t0 + 8 * (twice_depth + 1) + predicted + j, q_state)
+        residual = np.where(good, wrap(d - 32 * j * predicted - 16 * j * j), residual)
+        q_root = np.where(good, predicted + j, q_root)
+        step = np.where(good, step + j, step)
+        q[..., n + 1] = q_state
         faults[..., n + 1] = fault
 
-    twice_depth = start_depth + np.arange(num, dtype=np.int64)
-    q = entry.t0 + 8 * twice_depth[None, None, :] + roots
     return q, faults, first_fault
 
 
 def window_rule(q, fault):
+    """Window base midpoint m [channel, n] over the live beams, with its slew limit, and
+    the offset, phase and mute of every channel-beam."""
     tap = q >> 4
     phase = q & 15
-    m = (tap.min(axis=1) + tap.max(axis=1)) >> 1
+    live = ~fault
+    none_live = ~live.any(axis=1)
+    large = np.iinfo(np.int64).max
+    low = np.where(live, tap, large).min(axis=1)
+    high = np.where(live, tap, -large).max(axis=1)
+    m_live = (low + high) >> 1
+    m_all = (tap.min(axis=1) + tap.max(axis=1)) >> 1
+    m = np.empty_like(m_live)
+    m[:, 0] = np.where(none_live[:, 0], m_all[:, 0], m_live[:, 0])
+    for n in range(1, q.shape[2]):
+        advance = none_live[:, n] | (m_live[:, n] > m[:, n - 1])
+        m[:, n] = m[:, n - 1] + advance
     offset = tap + 2 - m[:, None, :]
     mute = (offset < 0) | (offset > 4) | fault
     return m, offset, phase, mute
@@ -196,7 +236,9 @@ def aperture(elem_x, elem_z, entry, start_depth, aperture_slope):
     """Inside flag and window index, [channel, beam, n]."""
     dx = elem_x[:, None] - entry.origin_x[None, :]
     dz = elem_z[:, None] - entry.origin_z[None, :]
-    distance = entry.cos_theta[None, :] * dx - entry.sin_theta[None, :] * dz
+    sin_theta = entry.sin_theta >> APERTURE_DIR_SHIFT
+    cos_theta = entry.cos_theta >> APERTURE_DIR_SHIFT
+    distance = cos_theta[None, :] * dx - sin_theta[None, :] * dz
     h = (np.abs(distance) + (1 << 8)) >> 9
     half_width = (start_depth + np.arange(entry.num_samples, dtype=np.int64)) * aperture_slope
     h = h[..., None]

@@ -11,8 +11,8 @@ SAMPLE_MM = SOUND_SPEED / SAMPLE_RATE * 1e3  # path of one sample, 0.048 mm
 NUM_BEAMS = 4
 POS_FRAC = 4  # s11.4
 POS_W = 16
-DIR_FRAC = 20  # s1.20
-DIR_W = 22
+DIR_FRAC = 30  # s1.30
+DIR_W = 32
 DEPTH_FRAC = 1  # u11.1
 DEPTH_W = 12
 SLOPE_FRAC = 14  # u2.14
@@ -99,7 +99,7 @@ def convex_array(num_elements=PRODUCT_ELEMENTS, radius=None, pitch=None):
 class Beam:
     origin_x: int  # s11.4 codes
     origin_z: int
-    sin_theta: int  # s1.20 codes
+    sin_theta: int  # s1.30 codes
     cos_theta: int
 
     @classmethod
@@ -194,8 +194,8 @@ def depth(start_depth_code, num_samples):
 def geometric_delay(array, beam, t0_code, start_depth_code, num_samples, channels=None):
     """Two-way delay t0 + r + |O + r u - E| in samples after the fire, [channel, n].
 
-    Doubles from the programmed codes, with the programmed direction normalized to unit
-    length, so nothing of the fixed-point rules enters.
+    Doubles from the programmed codes, along the codes' angle atan2(s, k), so nothing of
+    the fixed-point rules enters.
     """
     ex, ez = array.position
     if channels is not None:

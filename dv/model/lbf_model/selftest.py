@@ -5,13 +5,14 @@ import numpy as np
 
 from . import backend, frontend, line, packets
 from .bank import Bank, entry_words
+from .geometry import DIR_FRAC
 
 # TEST LINE
 NUM_SAMPLES = 256
 DECIMATION_CODE = 3  # by 8, M = 32
 LATENCY = 512
-SIN_THETA = (-27449, -9150, 9150, 27449)
-COS_THETA = (1048217, 1048536, 1048536, 1048217)
+SIN_THETA = (-28107284, -9370046, 9370046, 28107284)
+COS_THETA = (1073373879, 1073700939, 1073700939, 1073373879)
 STEER_DEGREES = (-1.5, -0.5, 0.5, 1.5)
 GROUP = 16  # channels that share the 16 element positions
 PITCH = 48  # 1/16 sample
@@ -36,9 +37,10 @@ ARRIVAL = (101, 97, 92, 89, 86, 83, 81, 80, 80, 81, 82, 85, 88, 91, 95, 99)  # A
 
 
 def direction_codes():
-    """sin and cos of the steering angles as s1.20 codes, rounded to nearest."""
-    sin = tuple(math.floor(math.sin(math.radians(a)) * (1 << 20) + 0.5) for a in STEER_DEGREES)
-    cos = tuple(math.floor(math.cos(math.radians(a)) * (1 << 20) + 0.5) for a in STEER_DEGREES)
+    """sin and cos of the steering angles as s1.30 codes, rounded to nearest."""
+    scale = 1 << DIR_FRAC
+    sin = tuple(math.floor(math.sin(math.radians(a)) * scale + 0.5) for a in STEER_DEGREES)
+    cos = tuple(math.floor(math.cos(math.radians(a)) * scale + 0.5) for a in STEER_DEGREES)
     return sin, cos
 
 
