@@ -32,9 +32,9 @@ module lbf_cover_monitor
     input logic selftest_hold_i
 );
 
-  // A beam counts as steered to the limit from sin 44.9 degrees (s1.20), so that the
+  // A beam counts as steered to the limit from sin 44.9 degrees (s1.30), so that the
   // rounded sine of a 45-degree entry passes on either side.
-  localparam logic signed [DIR_W-1:0] STEER_LIMIT = DIR_W'(740_160);
+  localparam logic signed [DIR_W-1:0] STEER_LIMIT = DIR_W'(757_923_828);
 
   typedef enum logic [3:0] {
     EV_COMMIT_FRONT_LAST,

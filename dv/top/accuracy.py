@@ -99,7 +99,8 @@ def line_axis(bank, line):
     entry = t.frontend.decode_entry(bank.scan[line])
     origin = ((entry.origin_x[1] + entry.origin_x[2]) / 32,
               (entry.origin_z[1] + entry.origin_z[2]) / 32)
-    direction = (entry.sin_theta[1] / 2 ** 20, entry.cos_theta[1] / 2 ** 20)
+    scale = 1 << t.geometry.DIR_FRAC
+    direction = (entry.sin_theta[1] / scale, entry.cos_theta[1] / scale)
     return entry, origin, direction
 
 

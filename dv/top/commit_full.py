@@ -34,9 +34,6 @@ def full_image(num_channels, seed, taps):
     for words in bank.scan:
         words[0] |= int(rng.integers(0, 1 << 5)) << 27
         words[1] |= int(rng.integers(0, 1 << 6)) << 26
-        for beam in range(4):
-            for field in (3 + 3 * beam, 4 + 3 * beam):
-                words[field] |= int(rng.integers(0, 1 << 10)) << 22
     bank.apodization = [int(v) for v in rng.integers(0, 1 << 16, t.banks.APOD_TABLE_LEN)]
     bank.gain = [int(v) for v in rng.integers(0x0400, 0x4000, t.banks.GAIN_TABLE_LEN)]
     bank.spectra = t.backend.spectra_from_taps(taps, PARTITIONS)

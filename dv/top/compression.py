@@ -34,7 +34,8 @@ def point_echo():
         bank.elements)])
     entry = t.frontend.decode_entry(bank.scan[1])
     origin = (entry.origin_x[1] / 16, entry.origin_z[1] / 16)
-    direction = (entry.sin_theta[1] / 2 ** 20, entry.cos_theta[1] / 2 ** 20)
+    scale = 1 << t.geometry.DIR_FRAC
+    direction = (entry.sin_theta[1] / scale, entry.cos_theta[1] / scale)
     target = t.phantom.Target(origin[0] + ECHO_DEPTH * direction[0],
                               origin[1] + ECHO_DEPTH * direction[1], 0.6)
     transmit = t.phantom.Transmit(origin[0], origin[1], direction[0], direction[1],
