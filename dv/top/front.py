@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 
 import argparse
+import copy
 import math
 import sys
 from dataclasses import dataclass, field
@@ -58,6 +59,9 @@ class Case:
     expect_fault: bool = False
     dead_changes: list = field(default_factory=list)  # (period, mask), lanes idle around it
     masked_reads: bool = False  # MASKED_TAPS after each packet, then a clear
+    masked_wide: bool = False  # the first line's masked count passes 16 bits
+    fault_lines: tuple = None  # lines with a tracking fault, every line when expect_fault
+    isolation: bool = False  # beam 1 of line 0 is not a unit direction, line 1 its reference
 
 
 def work_dir(name):
@@ -315,7 +319,7 @@ def masked_count_case(name):
     fires = [(FIRST_FIRE, 0), (FIRST_FIRE + 10240, 1)]
     case = Case(name, channels, scan, fires, checks=("delays", "sums", "packets"),
                 expect_masked="window", expect_packets=True, bank_settings=packet_settings(),
-                masked_reads=True)
+                masked_reads=True, masked_wide=True)
     case.targets = beam_targets(scan, (200.0, 480.0, 1500.0, 3500.0))
     case.transmit = [phantom.Transmit.along(entry.beams[1]) for entry in scan.entries]
     case.noise = 0.01
@@ -363,6 +367,57 @@ def random_case(name, seed):
     return case
 
 
+def probe_delay_case(name):
+    """Elements and origin at the extreme position codes, steered -43.6 degrees across the
+    array from its far end, START_DEPTH 4,095 and a full line.
+
+    The line is far outside the buffer rule, so only the applied delays are checked.
+    """
+    channels = 16
+    top = (1 << (geometry.POS_W - 1)) - 1
+    bottom = -(1 << (geometry.POS_W - 1))
+    x = np.array([bottom + (c * (top - bottom) + 7) // 15 for c in range(channels)],
+                 dtype=np.int64)
+    array = geometry.Array("linear", x, np.full(channels, top, dtype=np.int64))
+    theta = math.radians(-43.6)
+    beams = [Beam(top, top, geometry.to_fixed(math.sin(theta), geometry.DIR_FRAC, geometry.DIR_W),
+                  geometry.to_fixed(math.cos(theta), geometry.DIR_FRAC, geometry.DIR_W))
+             for _ in range(geometry.NUM_BEAMS)]
+    scan = Scan(array, start_depth=(1 << geometry.DEPTH_W) - 1,
+                aperture_slope=geometry.f_number_slope(1.0))
+    scan.entries = [ScanEntry(beams, 8192, latency=geometry.L_MAX)]
+    return Case(name, channels, scan, schedule(scan), checks=("delays",))
+
+
+def fault_isolation_case(name):
+    """Beam 1 of the first line has the largest direction codes, s = k = 2^31 - 1, so it
+    is no unit direction. The second line repeats the first with beam 1 a copy of beam 0."""
+    channels = 16
+    array = geometry.linear_array(channels)
+    ex, _ = array.position
+    pitch = geometry.product_pitch()
+    unit = geometry.linear_beams(array, ex[7], math.radians(12), pitch / 4)
+    largest = (1 << (geometry.DIR_W - 1)) - 1
+    faulty = Beam(unit[1].origin_x, unit[1].origin_z, largest, largest)
+    scan = Scan(array, start_depth=START_DEPTH, aperture_slope=geometry.f_number_slope(1.0))
+    scan.entries = [ScanEntry([unit[0], faulty, unit[2], unit[3]], 1024),
+                    ScanEntry([unit[0], unit[0], unit[2], unit[3]], 1024)]
+    fit_latencies(scan, channels)
+    # Far apart, so that MASKED_TAPS is read after the first packet and before the front
+    # end reports the second line
+    fires = [(FIRST_FIRE, 0), (FIRST_FIRE + 4096, 1)]
+    case = Case(name, channels, scan, fires, checks=("delays", "sums", "packets"),
+                expect_masked="none", expect_packets=True, bank_settings=packet_settings(),
+                masked_reads=True, fault_lines=(0,), isolation=True)
+    case.targets = [phantom.target_on_beam(unit[b], r, 0.3)
+                    for b in (0, 2, 3) for r in (60.0, 180.0, 400.0)]
+    case.transmit = [phantom.Transmit.along(unit[2])]
+    case.noise = 0.02
+    case.final_commands = [f"apb_read {TRACKING_FAULTS:x} 1",
+                           f"apb_read {IRQ_RAW:x} {IRQ_TRACKING_FAULT:x} {IRQ_TRACKING_FAULT:x}"]
+    return case
+
+
 CASES = {
     "fe_delay_linear128": linear_delay_case,
     "fe_delay_phased128": phased_delay_case,
@@ -386,6 +441,8 @@ CASES = {
     "top_e2e_convex": lambda n: sums_case(n, "convex", packets=True),
     "top_e2e_window_mask": lambda n: window_mask_case(n, packets=True),
     "top_masked_45": masked_count_case,
+    "top_probe_delay": probe_delay_case,
+    "top_fault_isolation": fault_isolation_case,
 }
 
 
@@ -696,9 +753,11 @@ def check_model_expectations(case, report, models):
         fault = model.delays.fault
         window = int((model.active & model.delays.mute & ~fault).sum())
         missed = int((model.active & model.miss[:, None, :]).sum())
-        if model.trk_fault != case.expect_fault:
+        expect_fault = (case.expect_fault if case.fault_lines is None
+                        else line in case.fault_lines)
+        if model.trk_fault != expect_fault:
             report.error(f"{label}: tracking fault {model.trk_fault} in the model, the case "
-                         f"expects {case.expect_fault}")
+                         f"expects {expect_fault}")
         if case.expect_masked == "none" and (window or missed):
             report.error(f"{label}: the case mutes {window} and misses {missed} active "
                          f"channel-beam samples, it should mute none")
@@ -710,15 +769,15 @@ def check_model_expectations(case, report, models):
                     f"window rule ({100.0 * window / max(active, 1):.1f} %), {missed} missed")
         if case.expect_masked == "some" and not window:
             report.error(f"{label}: the case never takes a beam out of the window")
-        if case.expect_fault:
+        if expect_fault:
             check_fault_visible(report, label, model)
 
 
 def check_masked_reads(case, report, models):
-    """The first line passes 16 bits, and each read fell between its packet and the next
-    line's count."""
+    """Each read fell between its packet and the next line's count, and in a wide case
+    the first line passes 16 bits."""
     first = models[case.fires[0]]
-    if first.masked <= 0xFFFF:
+    if case.masked_wide and first.masked <= 0xFFFF:
         report.error(f"the first line masks {first.masked} channel-beam samples, which a "
                      f"16-bit count holds")
     path = report.work / "sums.txt"
@@ -760,6 +819,61 @@ def check_fault_visible(report, label, model):
                      f"fault mutes no live sum")
 
 
+def check_isolation(case, report, models, codes):
+    """Beam 1 of line 0 faults on every channel from sample 0 and is muted throughout, and
+    beams 0, 2 and 3 keep the bases, delays, mutes and sums they have with beam 1 replaced
+    by a copy of beam 0."""
+    period, line = case.fires[0]
+    model = models[(period, line)]
+    dl = model.delays
+    entry = frontend.decode_entry(case.bank.scan[line])
+    unit = frontend.unit_directions(entry)
+    if list(unit) != [True, False, True, True]:
+        report.error(f"unit directions {list(unit)}, the case needs beam 1 alone off unit")
+    others = [0, 2, 3]
+    if not dl.fault[:, 1, :].all() or dl.fault[:, others, :].any():
+        report.error("the model does not fault exactly beam 1 on every channel from sample 0")
+
+    words = list(case.bank.scan[line])
+    words[5:8] = words[2:5]
+    reference_bank = copy.deepcopy(case.bank)
+    reference_bank.scan[line] = words
+    reference = frontend.run_line(reference_bank, line, lane_samples(case, codes), period,
+                                  dead_mask=dead_mask_at(case, period))
+    rd = reference.delays
+    if reference.trk_fault or not np.array_equal(dl.m, rd.m):
+        report.error("the window bases of the line differ from those without beam 1")
+    for name, value, expected in (("delay", dl.q, rd.q), ("mute", dl.mute, rd.mute),
+                                  ("active", model.active, reference.active)):
+        if not np.array_equal(value[:, others], expected[:, others]):
+            report.error(f"the {name} of beams 0, 2 and 3 differs from the line without "
+                         f"beam 1")
+    if not np.array_equal(model.sums[:, others], reference.sums[:, others]):
+        report.error("the sums of beams 0, 2 and 3 differ from the line without beam 1")
+    if np.any(model.sums[:, 1]):
+        report.error("beam 1 has nonzero sums in the model")
+    beam_active = int(model.active[:, 1, :].sum())
+    if model.masked != beam_active or not beam_active:
+        report.error(f"masked count {model.masked}, beam 1 has {beam_active} active "
+                     f"channel-beam samples")
+    peaks = [int(np.abs(model.sums[:, b]).max()) for b in others]
+    report.note(f"line {line} (fire {period}): beam 1 masked on all {case.channels} channels, "
+                f"{beam_active} active samples counted, peaks of beams 0, 2, 3 {peaks}")
+
+    path = report.work / "delays.bin"
+    if not path.exists():
+        return
+    records = read_delays(path, case.channels)
+    start, end = split_lines(records[:, 1])[0]
+    rec = records[start:end]
+    rec = rec[(rec[:, 0] >> 27) & 1 == 0]
+    taps = rec[:, WORDS_HEAD + case.channels:].astype(np.int64)
+    taps = taps.reshape(len(rec), case.channels, frontend.NUM_BEAMS)
+    if len(rec) != entry.num_samples or not np.all((taps[:, :, 1] >> 7) & 1):
+        report.error("beam 1 is not muted on every channel in every sample at the delay "
+                     "generator")
+
+
 def check_packets(case, report, models):
     path = report.work / "packets.txt"
     if not path.exists():
@@ -799,11 +913,16 @@ def dead_mask_at(case, period):
     return mask
 
 
-def build_models(case, codes):
+def lane_samples(case, codes):
     # The ingest applies the live mask, the aperture the one latched at the fire.
     samples = frontend.ingest(codes, case.offsets, case.dead_mask)
     for change, value in case.dead_changes:
         samples[change:] = frontend.ingest(codes[change:], case.offsets, value)
+    return samples
+
+
+def build_models(case, codes):
+    samples = lane_samples(case, codes)
     models = {}
     for period, line in case.fires:
         models[(period, line)] = frontend.run_line(case.bank, line, samples, period,
@@ -826,6 +945,8 @@ def check(name):
         check_packets(case, report, models)
     if case.masked_reads:
         check_masked_reads(case, report, models)
+    if case.isolation:
+        check_isolation(case, report, models, codes)
     if report.errors:
         print(f"{name}: {len(report.errors)} errors")
         return 1
