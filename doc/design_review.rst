@@ -223,7 +223,8 @@ Code review at the range limits
 
 A later code review of the RTL worked the block at the ends of its legal ranges and at the
 small memories. Each row gives the finding, the case that showed it, the fix and the test
-that now covers it. Rows L7 and L8 come from the gate-level checks of ``make gate``.
+that now covers it. Rows L7 and L8 come from the gate-level checks of ``make gate``, and
+rows L9 to L12 from a later reading of the known issues and of the first FFT layout.
 
 .. list-table::
    :header-rows: 1
@@ -270,8 +271,8 @@ that now covers it. Rows L7 and L8 come from the gate-level checks of ``make gat
        16 channels through the echo. The constant lanes are scaled per group of 16 so that
        they still cancel. The signature was regenerated from the model.
      - ``top_selftest_bug_f4``, ``top_selftest_post``, ``top_selftest_post_128``,
-       ``apod_unit``. The planted extra aperture valid (``top_selftest_bug_f2``) is still
-       not caught, because that valid feeds only assertions.
+       ``apod_unit``. The planted extra aperture valid (f2) is not caught, because that
+       valid feeds only assertions (row L12).
    * - L4
      - RAMs of at most 64 words sat in 256-row macros.
      - The 64 x 112 partner FIFO took three 256 x 32 and one 256 x 16 macro (0.346 mm^2),
@@ -333,3 +334,51 @@ that now covers it. Rows L7 and L8 come from the gate-level checks of ``make gat
        ``NUM_CHANNELS`` at elaboration.
      - ``top_selftest_post_8``, ``top_selftest_post_24`` and ``top_selftest_post_40``
        (``make regress``), ``top_selftest_post``, ``top_selftest_post_128``
+   * - L9
+     - The delay bound did not hold at the far end of the position fields, because s1.20
+       direction codes are a unit vector only to about 2^-21.
+     - A linear line at the extreme position codes, steered to -43.6 degrees with
+       ``START_DEPTH`` 4095, reached 0.033825 sample against the geometric delay of the
+       codes' angle, over the bound of 0.0332.
+     - high
+     - The codes are s1.30 in the whole 32-bit word, and the projection is rounded from
+       the exact 48-bit product. A beam whose codes miss a unit vector by more than 2^-28
+       is faulted on every channel from sample 0. The norm error then moves a delay by at
+       most 2^-15 sample at any position and depth. The aperture reads the codes shifted
+       right by 10 bits, so its arithmetic is unchanged.
+     - ``top_probe_delay`` (worst 0.03141 sample), ``dg_corner16`` (``make regress``),
+       ``dg_limit16``, ``dg_fault16``
+   * - L10
+     - A faulted channel-beam could disturb the other beams of its channel.
+     - With direction codes that are not of unit length, the root of a faulted
+       channel-beam kept stepping and could wrap, which moved its channel's window base and
+       muted the other beams.
+     - high
+     - A faulted channel-beam holds its state and leaves the window base. The base follows
+       the middle of the live beams by at most one sample per output sample and never goes
+       back, so without a fault it is the same as before.
+     - ``top_fault_isolation`` (beam 1 at the largest non-unit codes, beams 0, 2 and 3
+       bit-exact, masked count and fault flag in the trailer and registers),
+       ``dg_fault16``
+   * - L11
+     - The FFT shuffle lines were shift registers, so every stored word moved in every
+       cycle.
+     - ``lbf_fft`` mapped to 15,212 flops, about 26,000 flops switched at 64 MHz in the two
+       FFTs, and the first layout of one FFT put 13,412 hold buffers between line flops.
+     - medium
+     - Lines of 32 and 64 words are kept in a 64-row two-port RAM of four macros, one per
+       shuffle for both lanes, and the 16-word lines in the wrapper's flop array, each
+       word written once and read once at a rotating address. Lines of 8 words or fewer
+       stay shift registers and the block starts are counted down. ``lbf_fft`` maps to
+       5,628 flops in the unit run of ``make synth``'s script.
+     - ``fft_unit``, ``pulse_chain``, ``top_unit_spectrum`` (and ``_dec2`` to ``_dec8``,
+       ``_macros``), ``top_accuracy_dec2`` to ``_dec8``, ``top_partition_change``,
+       ``top_partition_drop``, ``top_point_echo``, ``sram_unit_macros``
+   * - L12
+     - The planted extra aperture valid (deliberate test bug f2) left the self-test
+       passing, with only a Yosys run as evidence that nothing reads it.
+     - ``top_selftest_bug_f2`` passed its self-test and was a listed known failure.
+     - low
+     - EQY proves the planted copy equal to the product at every output of the 16-channel
+       ``lbf_top``, so the row moved to the self-test proofs.
+     - ``dv/selftest_proofs/f2.eqy``, checked by ``make mutants``

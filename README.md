@@ -154,7 +154,7 @@ such a hash names the tree a figure was taken on, not a commit that can be check
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | Throughput | 8,192-sample lines at a PRI of 8,704, sink stalling 40% at decimation 2, nothing dropped or duplicated | 4 of 4 back-to-back lines complete and bit-exact, 16,384 of 16,384 I/Q samples, 512 taps, 128 channels, sink ready low in 39.9% of cycles | `top_throughput_128` |
-| Delay accuracy | every applied delay within 1/32 + 1/512 = 0.0332 sample of the geometric delay | worst 0.0316 sample over linear, steered to +-45 degrees, phased, convex and a 45-degree frame, full 8,192-sample lines, 128 channels | `fe_delay_linear128` (`make test`), `fe_delay_phased128`, `fe_delay_convex128`, `fe_frame45_128` (`make regress`) |
+| Delay accuracy | every applied delay within 1/32 + 1/512 = 0.0332 sample of the geometric delay | worst 0.0314 sample (16.09/512) over linear, steered to +-45 degrees, phased, convex and a 45-degree frame at 128 channels, and a line at the extreme position codes steered to -43.6 degrees with `START_DEPTH` 4095 at 16 channels, full 8,192-sample lines, against the angle of the s1.30 codes (revision `1c535d3`) | `fe_delay_linear128`, `top_probe_delay` (`make test`), `fe_delay_phased128`, `fe_delay_convex128`, `fe_frame45_128` (`make regress`) |
 | Numerical accuracy | 512-tap chirp matched filter, error power 66 dB below the peak of a full-scale echo | 16-bit I/Q against the double-precision chain from the captured beam sums: 90.6, 90.8 and 91.5 dB at decimation 2, 4 and 8 (16 channels), 89.9 dB at decimation 2 (128 channels, `make regress`). Back-end RTL at full-scale beam sums: 94.6, 93.3 and 94.0 dB | `top_accuracy_dec2`, `_dec4`, `_dec8`, `top_accuracy_128`, `ddc_accuracy` |
 | Reconfiguration latency | a full-bank commit takes effect by the second line boundary | second boundary at PRI_MIN with the request right after a swap (16 channels, and a full bank of the largest image at 128 channels), first boundary at the target PRI (128 channels) | `top_commit_after_swap`, `top_commit_full_128`, `top_commit_target_128`, `control_latency` |
 
@@ -193,13 +193,22 @@ Other results:
 - Of the deliberate test bugs of `dv/selftest_bugs.tsv`, the self-test reports fail for
   sig, d2, d3, f1 (delay generator), f3 (channel buffer) and f4 (aperture edge). The test
   line's aperture grows from 6 of 16 channels through the echo at F# 0.5, over a tapered
-  window of 16 distinct entries. d1 is proved equivalent by EQY (`dv/selftest_proofs/`).
-  f2 (aperture valid) is not caught and is a listed known failure (`top_selftest_bug_*`).
+  window of 16 distinct entries. d1 and f2 (aperture valid) are proved equivalent by EQY
+  (`dv/selftest_proofs/`).
 - At the top of the delay generator's range, lines of 8,192 samples whose paths reach
   8,191.97 to 8,191.999 samples (Q = 2^17) on linear and convex arrays run without a fault,
-  with every delay within 0.032168 sample of the geometric delay. A line whose paths pass
+  with every delay within 0.031435 sample of the geometric delay. A line whose paths pass
   about 8,192.03 samples faults exactly the channel-beams beyond it, from the sample where
-  each passes, and mutes them (`dg_limit16`).
+  each passes, and mutes them (`dg_limit16`). 24 random lines at the corners of the fields
+  (extreme position codes on both sides, +-45 degrees, `START_DEPTH` 4095, linear and
+  convex) stay within 0.031400 sample (`dg_corner16`, `make regress`).
+- A faulted channel-beam never disturbs another. A line whose beam 1 has the largest
+  codes the fields allow (not a unit direction) mutes beam 1 on every channel, counts its
+  13,696 active samples in the trailer and `MASKED_TAPS`, flags the line and counts it in
+  `TRACKING_FAULTS`, and gives beams 0, 2 and 3 bit-exact with the model
+  (`top_fault_isolation`). Faults in mid-line beside live beams, channels with every beam
+  faulted and codes just outside the unit tolerance keep the live beams' bases and delays
+  exact (`dg_fault16`).
 - A 16-channel line of 8,192 samples at +45 degrees masks 258,327 channel-beam samples,
   and its trailer carries that count. `MASKED_TAPS` reads 258,327 after it and 287,278
   after a second line at -45 degrees, and a write clears it (`top_masked_45`). The packer
@@ -539,13 +548,16 @@ cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on RT
   KLayout DRC and LVS have not run. The gate-level checks run on synthesized netlists only,
   without cell delays, and the self-test is the only test run on the whole block (Icarus,
   because Verilator needs more than 8.6 GB for the netlist).
-- The FFT's shuffle delay lines are shift registers of flops, 6,400 bits in the two
-  64-deep lines of the first stage and about 13,000 over both lanes of all stages, so each
-  stored word moves every cycle. The FFT maps to 15,212 flops, and the hold repair after
-  the clock tree of its first layout run (RTL `381a76d`, flow of `cdf4ec2`, whose work
-  folder was lost) put 13,412 buffers between line flops. A 64-row two-port macro per lane and
-  field in the first stages would keep the words in place with one write and one read per
-  cycle. This was seen in that run and has not been changed.
+- FFT storage. The 32- and 64-word shuffle lines sit in two-port macros, but the 16-word
+  lines of stage 3 are flop arrays (1,700 flops in the forward FFT, 1,904 in the inverse)
+  and the lines of 8 words or fewer stay shift registers (30 words per FFT). In the unit
+  run of `lbf_fft` (the script of `make synth`, `48d14b7`) the flops fell from 15,212 to
+  5,628 but the cells only from 85,566 to 79,323 and the area from 1.467 to 1.421 mm^2,
+  with stage 3 growing from 0.094 to 0.153 mm^2. Hold at the macro data inputs is
+  -0.758 ns before the clock tree, left to the layout flow's repair, and no FFT layout has
+  run on this RTL. The mutant M267 (the write row of a RAM line reset to all ones)
+  survives: it changes only the words read from unwritten rows in the first cycles after
+  reset, and no proof of that is recorded (`dv/mutants/survivors.txt`).
 - `lbf_selftest` indexes the per-size signature table with its own `NUM_CHANNELS` and does
   not check the size itself. Only the size check of `lbf_top` keeps an illegal size from
   indexing past the table.
@@ -581,20 +593,20 @@ cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on RT
   cells against its 80k budget (stages 2 and 3 each about 3k cells over their own). No
   clock-gate wrapper has been written. The engine pipelines and the stage-1 results
   still load every cycle.
-- Delay accuracy deep in the range. The beam direction codes have 20 fractional bits, so
-  a code pair is a unit vector only to about 2^-21, which moves the delay by up to about
-  0.002 sample at a depth of 6,100 samples. A probe outside the suite, on a linear array
-  at the extreme position codes steered to -43.6 degrees with `START_DEPTH` 4095, found a
-  worst error of 0.033825 sample (74 channel-beam samples over the 0.0332 bound) against
-  the geometric delay of the codes' angle. Lines within about 4,100 samples of depth, and
-  the 38 mm array (worst 0.031713 in 150 random lines of the same probe), stay within it.
-  No test of the suite has this case.
-- The no-wrap bounds of the delay generator's root and window base assume beam directions
-  of unit length. With other codes the start root can reach 2^18, and the root of a
-  faulted channel-beam can wrap, which moves its channel's base and mutes the other beams
-  of that channel. The initializer's fault for a start root above 2^17 cannot show at the
-  ports: with unit directions no start path is that long, and with other codes the step
-  rule faults the channel-beam at sample 0 as well.
+- The delay bound is shown for steering up to 45 degrees with the elements on or behind
+  the line of the beam origins (flat and convex arrays), where the delay generator's error
+  budget holds. Other geometries that the fields can express are not bounded.
+- With unit directions, two faults of the delay generator's initializer cannot show at the
+  ports: a start step outside [-8, 8] and a start root above 2^17 (no start path of a unit
+  direction reaches 7,842 samples). They stay as guards. The mutant M23, which drops the
+  root bit that only such a path sets, is waived on this reason (`dv/mutants/waived.txt`).
+- A faulted channel-beam's held state is not visible at the delay generator's outputs,
+  because it is muted and out of the window base. Only the assertion `a_fault_hold`
+  checks that the faulting step writes the fault bit alone: a tracker that wrote its whole
+  next state there passed `dg_fault16` in a copy.
+- The aperture unit reads the s1.30 codes shifted right by 10 bits (floor). Its tests do
+  not tell floor from truncation: the distance H differs on 10 channel-beams of
+  `apod_unit` and 105 of `apod_unit_128`, but no weight or aperture flag changes.
 - Three kinds of delay-generator register are not reset: the initializer's arithmetic
   stages, its square roots and each tracker's d/Qp stage (12,032 flops at 128 channels).
   Each loads every cycle and is read only under a reset valid bit.
@@ -642,13 +654,12 @@ cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on RT
   11,561, 11,105, 10,604 and Q 7,227, 8,007, 8,739, 9,389), and at 40 channels beam 0's Q
   peaks at 15,821. There the self-test never drives the top magnitude bit of those
   outputs (bit 14 always equals the sign bit), so a fault on it goes unseen.
-- Self-test coverage: the deliberate test bug f2 (an extra aperture valid in the second
-  cycle of a period) leaves the self-test passing (`top_selftest_bug_f2`, listed in
-  `dv/known_failures.txt`). The aperture valid and tag are read only by assertions in the
-  beam sum and the top level, so no line of any bank can show the fault at the outputs.
-  A Yosys run of the 16-channel block with `SYNTHESIS` defined keeps no `ap_valid` or
-  `ap_tag` wire after `opt_clean -purge`. That run is the only evidence; no EQY proof of
-  the planted copy was recorded. The test line gives one large output sample
+- Self-test coverage: no self-test can catch the deliberate test bug f2 (an extra
+  aperture valid in the second cycle of a period), because the aperture valid and tag are
+  read only by assertions in the beam sum and the top level. EQY proves the planted copy
+  equal to the product at every output of the 16-channel `lbf_top`, with every unit other
+  than the top level, the aperture unit and the beam sum kept as a matched black box
+  (`dv/selftest_proofs/f2.eqy`, checked by `make mutants`). The test line gives one large output sample
   per beam, with I and Q both negative, so large positive values are covered only through
   smaller samples. The packer does not guard against a stray non-first sample after a line
   has closed; only a data-path fault can send one.
