@@ -390,6 +390,10 @@ been run in one piece.
 | `bfsum128` | `7d3d931` | 1,604,344 | 18.39 | 33,780 | 0 | 32,030 | +2.022 | +4.100 | +2.022 | +0.199 |
 | `backend128` | `7d3d931` | 81,074 | 1.81 | 15,391 | 3 | 2,682 | +2.123 | +3.990 | +2.123 | -0.684 |
 | `control128` | `7d3d931` | 84,115 | 4.39 | 19,815 | 20 | 19,177 | +3.157 | +6.542 | +3.157 | -0.527 |
+| `fft` (`lbf_fft`, before the RAM lines) | `421eb74` | 85,566 | 1.467 | 15,212 | 0 | 406 | +5.372 | +5.372 | +5.603 | +0.223 |
+| `fft` (`lbf_fft`) | `48d14b7` | 79,323 | 1.421 | 5,628 | 8 | 403 | +4.604 | +4.604 | +5.228 | -0.758 |
+| `delaygen16` (before the direction check) | `421eb74` | 175,922 | 2.281 | 12,268 | 0 | not recorded | +4.32 | +4.94 | not recorded | not recorded |
+| `delaygen16` | `8984e86` | 188,414 | 2.428 | 12,995 | 0 | 4,677 | +4.190 | +4.424 | +4.190 | +0.223 |
 
 Notes on the rows:
 
@@ -432,6 +436,16 @@ Notes on the rows:
   chain flops, because it inserts no clock gates. The run before the enable, on
   `588caf4`, gave 35,630 cells for the stages, 68,705 for `lbf_ddc` and +1.873 ns. The
   mixer and NCO take 28,706.
+
+- `fft` and `delaygen16` are unit runs by `syn/run.sh` (the script of `make synth`), not
+  runs of its list. The FFT's shuffle lines of 32 and 64 words moved into two-port macros
+  (`48d14b7`, the RTL of this revision): 9,584 fewer flops, 6,243 fewer cells and 0.046
+  mm^2 less area, with 0.368 mm^2 of it now in macros. Its hold figure is at the macro data
+  inputs before the clock tree. The delay generator's s1.30 directions, direction check
+  and live-beam base (`8984e86`; the delay generator of this revision differs only in the base offsets and
+  assertions of `33aa973`) add 727 flops and 12,492 cells at 16 channels. Its longest new
+  path is the 32 x 17 product of the initializer, 11.2 ns. `delaygen128` was not taken
+  again on this RTL.
 
 ### Layout
 
