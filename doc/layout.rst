@@ -123,6 +123,24 @@ the flow's exit status in ``run.txt``.
   row and the die edge. They are placed one track apart (``PLACE_PINS_ARGS``), and the
   bands are made higher where the free edges would otherwise hold fewer than 1.25 slots
   per port bit.
+* A unit with more pins than the edge beside its cells can hold gets a frame of cells
+  round its macro rows. The edge beside cells is the left and right ends of the bands
+  and of the single macro rows, and the top and bottom edges beyond the rows. A pin
+  beside two back-to-back rows is a full row height from any cell and reaches one only
+  along the strip between the rows and the die edge. When the edge beside cells holds
+  fewer than 1.25 slots per port bit at one Metal3 track (0.48 um) each, the rows and
+  bands are placed inside a frame of standard cells on all four sides. The frame is at
+  least 100 um deep, and deeper when the edge beside cells, which now takes in the top and
+  bottom edges and the side ends of the frame, would still fall short of that pitch. The
+  pins then use both routing layers of each direction that the platform allows between
+  ``MIN_ROUTING_LAYER`` and ``MAX_ROUTING_LAYER``, Metal3 and Metal5 on the left and
+  right edges and Metal2 and Metal4 on the top and bottom (``IO_PLACER_H`` and
+  ``IO_PLACER_V``, Metal3 and Metal2 alone otherwise). They are two tracks apart on each
+  layer, so they take at most half of the tracks at the edge, and they are kept off the
+  side edges beside back-to-back rows. Of the runs, only ``control16`` gets a frame. On
+  the synthesis results of RTL ``381a76d`` the other plans came out as before the frame
+  rule. The FFT, aperture, delay-generator and beam-sum runs have no macros, and the
+  edge beside cells of the others holds their pins.
 * The rows replace two columns of macros against the left and right core edges, which
   faced every pin edge into the narrow channel below its macro. With the columns, the
   packer's run (``syn/pnr/run.sh`` as ``make pnr`` calls it, RTL of ``3a2d7c5``) failed

@@ -16,6 +16,12 @@ PIN_SLACK = 1.25
 PIN_ARGS = "-min_distance 1 -min_distance_in_tracks"
 CLOCK_CLEARANCE_UM = 2.0
 
+# Pins of a framed floorplan, on both routing layers of each direction and two tracks
+# apart on each, so that half of the edge tracks of every layer stay free
+FRAME_PIN_ARGS = "-min_distance 2 -min_distance_in_tracks"
+FRAME_LAYERS_H = "Metal3 Metal5"  # left and right edges
+FRAME_LAYERS_V = "Metal2 Metal4"  # top and bottom edges
+
 
 def macro_sizes(lef_dir):
     sizes = {}
@@ -85,7 +91,29 @@ def plan(footprints, cell_need, pins, bands):
         band += (need - free) / (2 * bands)
         height = sum(row_height) + bands * band
     height = max(height, MIN_CORE_UM)
-    return width, height, band, rows, row_height
+    return width, height, band, rows, row_height, row_width
+
+
+def row_spans(band, row_height):
+    """Core heights of the macro rows as [bottom, top, rows], back-to-back rows merged."""
+    spans = []
+    y = 0.0
+    for index, height in enumerate(row_height):
+        if spans and index % 2 == 0:
+            spans[-1][1] = y + height
+            spans[-1][2] += 1
+        else:
+            spans.append([y, y + height, 1])
+        y += height + (band if index % 2 == 0 else 0.0)
+    return spans
+
+
+def side_edge(band, rows, row_height):
+    """Left and right die edge from which a pin reaches a band of cells directly: the ends
+    of the bands and of the single macro rows."""
+    single = sum(top - bottom for bottom, top, count in row_spans(band, row_height)
+                 if count == 1)
+    return len(rows) * band + 2 * single
 
 
 def main():
@@ -115,21 +143,35 @@ def main():
             best = min(fitting, key=lambda i: candidates[i][0] * candidates[i][1])
         else:
             best = ratio.index(min(ratio))
-        width, height, band, rows, row_height = candidates[best]
+        width, height, band, rows, row_height, row_width = candidates[best]
     else:
         side = max(math.sqrt(cell_need), MIN_CORE_UM) * MARGIN_FACTOR
         side = max(side, pins * PIN_PITCH_UM * PIN_SLACK / 4)
-        width, height, band, rows, row_height = side, side, side, [], []
-    width = math.ceil(width)
-    height = math.ceil(height)
+        width, height, band, rows, row_height, row_width = side, side, side, [], [], []
+
+    # Frame of cells round the macro rows. A pin beside back-to-back rows is a full row
+    # height from any cell, and only the strip between the rows and the die edge leads
+    # there. When the rest of the edge cannot hold the pins, the rows get a frame and the
+    # pins go on all four edges. The frame is deep enough for the pins at PIN_PITCH_UM
+    # with PIN_SLACK. A plan with one band has no back-to-back rows and its bands were
+    # grown to hold the pins already, so the 1 um only keeps rounding from framing it.
+    need = pins * PIN_PITCH_UM * PIN_SLACK
+    frame = 0
+    if rows:
+        sides = side_edge(band, rows, row_height)
+        ends = (width - row_width[0]) + (width - row_width[-1])
+        if sides + ends + 1.0 < need:
+            frame = math.ceil(max(MIN_BAND_UM, (need - sides - 2 * width) / 8))
+    width = math.ceil(width + 2 * frame)
+    height = math.ceil(height + 2 * frame)
 
     # Macro slots, from the bottom row up, left to right, as core offsets of the macro
     # outline without its halo.
     exclude = []
     with open(args.slots, "w") as slots:
-        y = 0.0
+        y = float(frame)
         for index, row in enumerate(rows):
-            x = 0.0
+            x = float(frame)
             for footprint_w, footprint_h, name in row:
                 macro_h = footprint_h - 2 * HALO_UM
                 if index % 2 == 0:
@@ -140,15 +182,21 @@ def main():
                     orientation = "R0"
                 slots.write(f"{name} {x + HALO_UM:.2f} {slot_y:.2f} {orientation}\n")
                 x += footprint_w
-            if row and index in (0, len(rows) - 1):
+            if row and index in (0, len(rows) - 1) and not frame:
                 edge = "bottom" if index == 0 else "top"
                 exclude.append(f"-exclude {edge}:0-{math.ceil(x + MARGIN_UM)}")
             y += row_height[index] + (band if index % 2 == 0 else 0.0)
+    if frame:
+        for bottom, top, count in row_spans(band, row_height):
+            if count > 1:
+                low = math.floor(MARGIN_UM + frame + bottom)
+                high = math.ceil(MARGIN_UM + frame + top)
+                exclude += [f"-exclude left:{low}-{high}", f"-exclude right:{low}-{high}"]
 
     # The clock pin goes on the left edge beside the middle of the lowest band of cells, with
     # no other pin within CLOCK_CLEARANCE_UM. With signal pins one track away, the router
     # left Metal3 spacing faults between them and the clock wire.
-    clock_y = MARGIN_UM + (row_height[0] + band / 2 if rows else height / 2)
+    clock_y = MARGIN_UM + (frame + row_height[0] + band / 2 if rows else height / 2)
     clock_y = round(clock_y / PIN_PITCH_UM) * PIN_PITCH_UM
     exclude.append(f"-exclude left:{math.floor(clock_y - CLOCK_CLEARANCE_UM)}-"
                    f"{math.ceil(clock_y + CLOCK_CLEARANCE_UM)}")
@@ -156,13 +204,18 @@ def main():
     die_w = width + 2 * MARGIN_UM
     die_h = height + 2 * MARGIN_UM
     print(f"# cells {total_area - macro_area:.0f} um^2, macros {sum(macros.values())} "
-          f"({macro_area:.0f} um^2), {pins} port bits, {len(rows) // 2} bands of {band:.0f} um",
-          file=sys.stderr)
+          f"({macro_area:.0f} um^2), {pins} port bits, {len(rows) // 2} bands of {band:.0f} um"
+          + (f", frame of {frame} um" if frame else ""), file=sys.stderr)
     print(f"DIE_AREA=0 0 {die_w} {die_h}")
     print(f"CORE_AREA={MARGIN_UM} {MARGIN_UM} {MARGIN_UM + width} {MARGIN_UM + height}")
     print(f"LBF_MACRO_SLOTS={os.path.abspath(args.slots)}")
     print(f"LBF_CLOCK_PIN_Y={clock_y:.2f}")
-    print("PLACE_PINS_ARGS=" + " ".join([PIN_ARGS] + exclude))
+    if frame:
+        print(f"IO_PLACER_H={FRAME_LAYERS_H}")
+        print(f"IO_PLACER_V={FRAME_LAYERS_V}")
+        print("PLACE_PINS_ARGS=" + " ".join([FRAME_PIN_ARGS] + exclude))
+    else:
+        print("PLACE_PINS_ARGS=" + " ".join([PIN_ARGS] + exclude))
 
 
 if __name__ == "__main__":
