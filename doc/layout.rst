@@ -377,6 +377,39 @@ After the ``fb1ec31`` cascade run, ``syn/pnr/floorplan.py`` places the clock pin
 left die edge beside the middle of the lowest band of cells and keeps every other pin
 2 um away from it (``syn/pnr/io_placement.tcl``, run before the pin placer).
 
+The control block's run on RTL ``381a76d`` (flow of ``c8f9b65``, die 1,775 x 4,188 um,
+five bands) stopped in global routing with overflow that 30 extra iterations did not
+remove. The frame was tested on it without a full run. We ran the flow to global placement
+(``3_3_place_gp``, RTL ``381a76d``, 2 threads) with the floorplan before the frame rule
+(flow of ``421eb74``) and with the frame (flow of ``c500604``), and routed each placement
+with ``global_route -allow_congestion``. The clock tree, the hold buffers and the
+detailed placement of a full run were therefore missing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Floorplan
+     - Pins (left / right / top / bottom)
+     - Weighted routing congestion of the placer
+     - Overflow after 10 / 30 extra iterations
+   * - no frame, die 1,775 x 4,188 um
+     - 2,458 / 5,831 / 0 / 10, all on Metal3, one track apart over 2,800 um of the right
+       edge
+     - 1.319
+     - 40,612 / not run
+   * - 100 um frame, die 1,975 x 4,388 um
+     - 2,141 / 4,239 / 709 / 1,210, on two layers per edge
+     - 1.265
+     - 6,847 / 3,668
+
+Without the frame the overflow lay over the macro rows, mostly on Metal2 and Metal4. With
+the frame, almost all of what is left after 30 iterations lies in routing cells over the
+macros that have no capacity, on about 470 nets that join two bands, most of them
+buffered nets of the configuration bank. The frame alone may therefore not carry the
+full run through global routing. A variant that also kept the pins off the top and bottom
+edges beside the rows placed worse and left 13,569 after 10 iterations, so it was not
+kept.
+
 Gate-level checks
 -----------------
 
