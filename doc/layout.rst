@@ -123,6 +123,24 @@ the flow's exit status in ``run.txt``.
   row and the die edge. They are placed one track apart (``PLACE_PINS_ARGS``), and the
   bands are made higher where the free edges would otherwise hold fewer than 1.25 slots
   per port bit.
+* A unit with more pins than the edge beside its cells can hold gets a frame of cells
+  round its macro rows. The edge beside cells is the left and right ends of the bands
+  and of the single macro rows, and the top and bottom edges beyond the rows. A pin
+  beside two back-to-back rows is a full row height from any cell and reaches one only
+  along the strip between the rows and the die edge. When the edge beside cells holds
+  fewer than 1.25 slots per port bit at one Metal3 track (0.48 um) each, the rows and
+  bands are placed inside a frame of standard cells on all four sides. The frame is at
+  least 100 um deep, and deeper when the edge beside cells, which now takes in the top and
+  bottom edges and the side ends of the frame, would still fall short of that pitch. The
+  pins then use both routing layers of each direction that the platform allows between
+  ``MIN_ROUTING_LAYER`` and ``MAX_ROUTING_LAYER``, Metal3 and Metal5 on the left and
+  right edges and Metal2 and Metal4 on the top and bottom (``IO_PLACER_H`` and
+  ``IO_PLACER_V``, Metal3 and Metal2 alone otherwise). They are two tracks apart on each
+  layer, so they take at most half of the tracks at the edge, and they are kept off the
+  side edges beside back-to-back rows. Of the runs, only ``control16`` gets a frame. On
+  the synthesis results of RTL ``381a76d`` the other plans came out as before the frame
+  rule. The FFT, aperture, delay-generator and beam-sum runs have no macros, and the
+  edge beside cells of the others holds their pins.
 * The rows replace two columns of macros against the left and right core edges, which
   faced every pin edge into the narrow channel below its macro. With the columns, the
   packer's run (``syn/pnr/run.sh`` as ``make pnr`` calls it, RTL of ``3a2d7c5``) failed
@@ -358,6 +376,39 @@ spectral filter was stopped by hand there. Their rows are in the README's table.
 After the ``fb1ec31`` cascade run, ``syn/pnr/floorplan.py`` places the clock pin on the
 left die edge beside the middle of the lowest band of cells and keeps every other pin
 2 um away from it (``syn/pnr/io_placement.tcl``, run before the pin placer).
+
+The control block's run on RTL ``381a76d`` (flow of ``c8f9b65``, die 1,775 x 4,188 um,
+five bands) stopped in global routing with overflow that 30 extra iterations did not
+remove. The frame was tested on it without a full run. We ran the flow to global placement
+(``3_3_place_gp``, RTL ``381a76d``, 2 threads) with the floorplan before the frame rule
+(flow of ``421eb74``) and with the frame (flow of ``c500604``), and routed each placement
+with ``global_route -allow_congestion``. The clock tree, the hold buffers and the
+detailed placement of a full run were therefore missing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Floorplan
+     - Pins (left / right / top / bottom)
+     - Weighted routing congestion of the placer
+     - Overflow after 10 / 30 extra iterations
+   * - no frame, die 1,775 x 4,188 um
+     - 2,458 / 5,831 / 0 / 10, all on Metal3, one track apart over 2,800 um of the right
+       edge
+     - 1.319
+     - 40,612 / not run
+   * - 100 um frame, die 1,975 x 4,388 um
+     - 2,141 / 4,239 / 709 / 1,210, on two layers per edge
+     - 1.265
+     - 6,847 / 3,668
+
+Without the frame the overflow lay over the macro rows, mostly on Metal2 and Metal4. With
+the frame, almost all of what is left after 30 iterations lies in routing cells over the
+macros that have no capacity, on about 470 nets that join two bands, most of them
+buffered nets of the configuration bank. The frame alone may therefore not carry the
+full run through global routing. A variant that also kept the pins off the top and bottom
+edges beside the rows placed worse and left 13,569 after 10 iterations, so it was not
+kept.
 
 Gate-level checks
 -----------------
