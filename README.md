@@ -460,8 +460,10 @@ of `make pnr`) with two to four threads on our 8-core machine beside other jobs,
 timing from the extracted parasitics of a finished run and from placement estimates at the
 last stage of a stopped one (the Parasitics column). The
 packer meets every criterion of the release: every net routed, no router violation and no
-negative slack at either corner. The cascade misses hold by 28 ps at the fast corner, at
-the data inputs of a partner-FIFO macro. The control block did not finish (below). The framer's
+negative slack at either corner. So does the cascade on the flow of `ab3146a`, whose
+repair after the clock tree aims 0.5 ns higher at the macros: on the flow before that
+change it had missed hold by 28 ps at the data inputs of a partner-FIFO macro. The
+control block did not finish (below). The framer's
 run on `381a76d` routed cleanly but missed hold at its SRAM data and address pins (-0.143
 ns slow, -0.083 ns fast), so the repair after the clock tree now aims 0.5 ns higher at the
 macros. With that margin (flow of `35f787c`) the framer meets every criterion. On the
@@ -486,11 +488,12 @@ beam sum at 8 channels have not been run on this flow. The earlier runs are list
 <!-- pnr table end -->
 
 The revision column is the RTL the run read. The packer ran with the flow of `fb1ec31`,
-before the clock pin got its own place on the die edge, and the cascade with the flow of
-`30ef2c7`. The runs skip the repair after global route, because the installed OpenROAD
-stops with GRT-0183 in the reroute that follows it, so the cascade's hold rests on the
-repair after the clock tree, with its 0.2 ns margin, and the routed clock and data wires
-took that margin away at one macro.
+before the clock pin got its own place on the die edge. The runs skip the repair after
+global route, because the installed OpenROAD stops with GRT-0183 in the reroute that
+follows it, so hold after routing rests on the repair after the clock tree, with its
+0.2 ns margin and 0.5 ns at the macro pins. The RTL of the FFT and of the delay generator
+has changed since these runs (see the synthesis table), and neither has been laid out on
+it.
 
 The control block (`control16`, `lbf_control` at 16 channels, RTL `381a76d` with the reset
 of its table registers, flow of `c8f9b65`) had 83,754 cells and 20 macros after the clock
@@ -500,8 +503,14 @@ hold at the fast one (read by `syn/pnr/report.py` from a copy of the run at that
 Its global route had not removed the routing overflow after 30 extra iterations, and had
 started a second round of them with the clock net's wiring rule dropped, 130 minutes into
 the run, when this revision was written. The run did not reach detailed routing. The
-block's 8,300 port bits and 20 macros on a 1,775 x 4,188 um die are the likely cause, and
-the floorplan was not changed for it.
+block's 8,300 port bits and 20 macros on a 1,775 x 4,188 um die are the likely cause.
+`syn/pnr/floorplan.py` now puts a frame of cells at least 100 um deep around the macro
+rows and spreads the pins over all four edges on two layers each, when the die edge
+beside the cells cannot hold the ports at two tracks apart. The frame was tried on the
+control block only to global placement, with a global route of that placement: the
+overflow after 10 extra iterations fell from 40,612 to 6,847, and 3,668 was left after 30,
+over the macro rows on about 470 nets that join two bands (`doc/layout.rst`). A full run
+with the frame has not been made.
 
 `make pnr UNIT=control16` runs one run of the list (`PNR_RUNS` in the Makefile), and a
 name that is not in it fails. Without `UNIT`, `make pnr` runs the whole list, two flows at
