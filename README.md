@@ -555,18 +555,16 @@ cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on RT
 - CI time on two cores: `.ci/run` used 164.5 CPU minutes on `a06d864`, so on a two-core
   machine it needs about 82 minutes at best, within CI's 120-minute limit but with little
   margin. It has not been run on two cores.
-- Layout. Of the runs of the list, only the packer meets the release criteria of
-  `make pnr`. The cascade misses hold by 28 ps at the fast corner (TNS -0.049 ns, and
-  -0.000 ns at the slow corner) at the data inputs of a partner-FIFO macro, in its second
-  run here. Its first run left two Metal3 spacing violations between the clock pin and the
-  signal pins one track away, which the clock pin's own place now avoids. The control block
-  at 16 channels did not finish (see Layout), after a first run that was stopped when the
-  reset of its table registers changed its RTL. The FFT and the decimator stopped in
-  detailed routing at 4 GiB memory caps, and the spectral filter was stopped by hand there;
-  each has had one attempt that ended short of routing and needs another with a cap of at
-  least 6 GiB. The decimator's estimate at global route has -0.039 ns hold and +0.045 ns
-  setup at the slow corner. The channel buffer, aperture unit, delay generator and beam
-  sum have not been run on this flow. The runs skip the repair after global route (GRT-0183 in the installed
+- Layout. Of the runs of the list, the packer, the framer and the cascade meet the
+  release criteria of `make pnr`. The control block at 16 channels stopped twice in global
+  route (the first stopped by hand, the second with overflow). With the new frame floorplan it was taken only to global placement
+  and a global route of that placement, which left an overflow of 3,668 after 30 extra
+  iterations over the macro rows: a miss, with that figure, at global route. The FFT and
+  the decimator stopped in detailed routing at 4 GiB memory caps and the spectral filter
+  was stopped by hand there, each on RTL `381a76d`. The FFT has not been laid out on its
+  RAM lines, so the hold buffers of its layout are not known on this RTL. The channel
+  buffer at 16 channels and the aperture unit, delay generator and beam sum at 8 channels
+  have no finished run on this flow. The runs skip the repair after global route (GRT-0183 in the installed
   OpenROAD), so hold after routing rests on the margin of the repair after the clock tree.
   KLayout DRC and LVS have not run. The gate-level checks run on synthesized netlists only,
   without cell delays, and the self-test is the only test run on the whole block (Icarus,
