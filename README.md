@@ -140,9 +140,9 @@ each copy and require its self-test to report fail.
 
 Every figure below was measured by `make test` (the test named in the last column) at
 the stated size, unless another target is named. The `make test`, `make coverage` and
-`make mutants` figures come from the `.ci/run` of `a06d864` on a clean clone (142 tests
-passed and the one listed known failure failed, 33.1 minutes on 8 cores with layout runs
-beside it), whose RTL and tests this revision keeps. The `make regress` figures come from one run of its 23 extra tests on
+`make mutants` figures come from the `.ci/run` of `b09071d` on a clean clone (145 tests
+passed, 16.5 minutes on 8 cores with layout runs beside it), whose RTL and tests this
+revision keeps. The `make regress` figures come from one run of its 23 extra tests on
 `6bf5e54`, whose RTL this revision keeps (23 passed, 16.9 minutes at two jobs with the
 models built, beside layout runs).
 
@@ -258,9 +258,9 @@ Other results:
 | `cascade_fifo.sby` | the partner FIFO keeps its words in order, each once (4 x 8 and 64 x 112 bits) | 8 | 1 s, 2 s | p6, read-ahead ignores a pop | 3 |
 | `cascade.sby` | the cascade uses its FIFO within the FIFO's contract | 4 | 1 s | p7, pop while empty | 1 |
 
-- `make coverage` with 123 of the 142 passing tests merged (the models at other sizes than
-  16 channels and the self-test bug copies have no counters): lines 1,245 of 1,255 (99.2%)
-  and branches 1,840 of 1,867 (98.6%) of the block, and every cover property and covergroup bin hit
+- `make coverage` with 126 of the 145 passing tests merged (the models at other sizes than
+  16 channels and the self-test bug copies have no counters): lines 1,307 of 1,317 (99.2%)
+  and branches 1,868 of 1,898 (98.4%) of the block, and every cover property and covergroup bin hit
   (`dv/coverage/README.rst`, report in `build/coverage/report.txt`). Both commit bins are
   hit by `top_commit_boundary` on purpose, one commit timed in a line's last input block
   and one while its last block enters the forward FFT.
@@ -269,19 +269,19 @@ Other results:
 |---|---|---|
 | ingest | 39 / 39 (100.0%) | 64 / 64 (100.0%) |
 | channel buffer | 39 / 39 (100.0%) | 98 / 98 (100.0%) |
-| delay generator | 233 / 233 (100.0%) | 173 / 175 (98.9%) |
+| delay generator | 292 / 292 (100.0%) | 203 / 208 (97.6%) |
 | aperture | 133 / 133 (100.0%) | 155 / 155 (100.0%) |
 | beam sum | 65 / 66 (98.5%) | 77 / 77 (100.0%) |
 | cascade | 45 / 45 (100.0%) | 154 / 156 (98.7%) |
 | framer | 51 / 51 (100.0%) | 160 / 160 (100.0%) |
-| FFT | 73 / 75 (97.3%) | 134 / 138 (97.1%) |
+| FFT | 76 / 78 (97.4%) | 132 / 136 (97.1%) |
 | spectral filter | 57 / 59 (96.6%) | 49 / 53 (92.5%) |
 | back end | 154 / 157 (98.1%) | 205 / 207 (99.0%) |
 | packer | 63 / 64 (98.4%) | 116 / 125 (92.8%) |
 | control | 268 / 269 (99.6%) | 386 / 390 (99.0%) |
 | self-test | 18 / 18 (100.0%) | 46 / 46 (100.0%) |
 | top | 7 / 7 (100.0%) | 23 / 23 (100.0%) |
-| block | 1,245 / 1,255 (99.2%) | 1,840 / 1,867 (98.6%) |
+| block | 1,307 / 1,317 (99.2%) | 1,868 / 1,898 (98.4%) |
 
   The cover points and their hit counts are listed in `build/coverage/report.txt`: 16
   `LBF_COVER` properties of the RTL and the bins of the two covergroups of
@@ -295,19 +295,19 @@ Other results:
   `syn/apod_cells.ys`, on `7892676`, before the register copies of this revision).
 - `make mutants` draws at least six one-line faults per module file with a recorded seed
   (`dv/mutants/table.tsv`) and runs them on schema copies of the RTL
-  (`dv/mutants/README.rst`). This revision brought back 53 rows that earlier refreshes had
-  retired when their line changed, each on the line that now does its job with the same
-  fault (`dv/mutants/returned.tsv`), and drew M424 (seed 1309) for the CRC register, whose
-  M73 does not build. A refresh now stops on a row whose line it cannot follow instead of
-  retiring it. The table below is the `make mutants` of the `.ci/run` of `a06d864` on a
-  clean clone, 347 rows, with M425 and M426 drawn (seed 1302) on the 64-row branches of
-  the two-port wrapper. Not built counts the retired rows that do not build. No mutant
-  survives and one is waived (M25 in `dv/mutants/waived.txt`). M23, waived before, is
-  killed by `dg_limit16`, whose line at the largest codes sets the start-root bit that its
-  cast drops, so its waiver was taken out.
+  (`dv/mutants/README.rst`). Earlier refreshes brought back 53 rows that had been retired
+  when their line changed, each on the line that now does its job with the same fault
+  (`dv/mutants/returned.tsv`), and a refresh stops on a row whose line it cannot follow
+  instead of retiring it. The rows on the FFT's delay lines and the delay generator's
+  base followed their jobs to the RAM lines and the live-beam base (seeds 1401 and 1402,
+  which drew M427 and M428 on the new row counter), and every proof was recorded again on
+  this RTL. The table below is the `make mutants` of the `.ci/run` of `b09071d` on a clean
+  clone, 349 rows. Not built counts the retired rows that do not build. Two are waived
+  (M25, and M23, whose start-root bit no unit direction sets, in
+  `dv/mutants/waived.txt`), and M267 survives as a listed known issue
+  (`dv/mutants/survivors.txt`).
 
 | Unit | Killed | Proved equivalent | Waived | Survived | Not built | Not run |
-|---|---|---|---|---|---|---|
 | `lbf_apod` | 6 | 1 | 0 | 0 | 0 | 0 |
 | `lbf_apod_copy` | 5 | 1 | 0 | 0 | 2 | 0 |
 | `lbf_apod_init` | 5 | 1 | 0 | 0 | 1 | 0 |
@@ -338,11 +338,11 @@ Other results:
 | `lbf_delaygen` | 6 | 0 | 0 | 0 | 1 | 0 |
 | `lbf_dg_base` | 2 | 4 | 0 | 0 | 0 | 0 |
 | `lbf_dg_copy` | 6 | 0 | 0 | 0 | 1 | 0 |
-| `lbf_dg_init` | 6 | 1 | 0 | 0 | 1 | 0 |
+| `lbf_dg_init` | 5 | 1 | 1 | 0 | 1 | 0 |
 | `lbf_dg_isqrt` | 6 | 0 | 0 | 0 | 1 | 0 |
 | `lbf_dg_tracker` | 4 | 2 | 0 | 0 | 0 | 0 |
 | `lbf_fft` | 4 | 2 | 0 | 0 | 2 | 0 |
-| `lbf_fft_delay` | 2 | 2 | 0 | 0 | 0 | 0 |
+| `lbf_fft_delay` | 3 | 2 | 0 | 1 | 0 | 0 |
 | `lbf_fft_rotator` | 6 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_fft_shuffle` | 2 | 0 | 0 | 0 | 0 | 0 |
 | `lbf_fft_stage` | 8 | 0 | 0 | 0 | 0 | 0 |
@@ -363,14 +363,16 @@ Other results:
 | `lbf_tick_copy` | 2 | 0 | 0 | 0 | 1 | 0 |
 | `lbf_tick_fanout` | 0 | 1 | 0 | 0 | 0 | 0 |
 | `lbf_top` | 4 | 0 | 0 | 0 | 1 | 0 |
-| all | 291 | 55 | 1 | 0 | 64 | 0 |
+| all | 291 | 55 | 2 | 1 | 64 | 0 |
 
-- CI time: the `.ci/run` of `a06d864` on a clean clone with an empty HOME passed in 33.1
-  minutes on this 8-core machine, with two layout runs of four threads each beside it, and
-  used 164.5 CPU minutes. Lint, elaboration and formal took 8.6 minutes, `make test` 22.1
-  minutes at five jobs (76.6 CPU minutes, 56.3 of them model builds) and `make coverage`
-  6 seconds after it, and `make mutants` 33.1 minutes at three jobs (schema builds 20.6,
-  schema runs 26.1 and plain reruns 34.0 CPU minutes).
+- CI time: the `.ci/run` of `b09071d` on a clean clone with an empty HOME passed in 16.5
+  minutes on this 8-core machine, with three layout runs of two threads each beside it,
+  and used 77.7 CPU minutes. Lint, elaboration and formal took 5.0 minutes, `make test`
+  11.4 minutes at five jobs (36.6 CPU minutes, 27.4 of them model builds) and `make
+  coverage` 2 seconds after it, and `make mutants` 16.5 minutes at three jobs (schema
+  builds 11.1, schema runs 10.3 and plain reruns 15.9 CPU minutes). The run before it on
+  the same tree was stopped after its memory group killed two compilers, and its figures
+  are not used.
 
 ### Synthesis
 
@@ -552,9 +554,9 @@ cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on RT
   macro inputs (-0.58 ns in `chbuf128`, -0.68 ns in `backend128`, -0.80 ns in `top16`);
   the layout flow repairs hold, and that repair is shown only where a layout run reached
   it.
-- CI time on two cores: `.ci/run` used 164.5 CPU minutes on `a06d864`, so on a two-core
-  machine it needs about 82 minutes at best, within CI's 120-minute limit but with little
-  margin. It has not been run on two cores.
+- CI time on two cores: `.ci/run` used 77.7 CPU minutes on `b09071d` (164.5 on
+  `a06d864`, with more layout threads beside it), so on a two-core machine it needs about
+  40 to 82 minutes, within CI's 120-minute limit. It has not been run on two cores.
 - Layout. Of the runs of the list, the packer, the framer and the cascade meet the
   release criteria of `make pnr`. The control block at 16 channels stopped twice in global
   route (the first stopped by hand, the second with overflow). With the new frame floorplan it was taken only to global placement
