@@ -142,9 +142,9 @@ Every figure below was measured by `make test` (the test named in the last colum
 the stated size, unless another target is named. The `make test`, `make coverage` and
 `make mutants` figures come from the `.ci/run` of `b09071d` on a clean clone (145 tests
 passed, 16.5 minutes on 8 cores with layout runs beside it), whose RTL and tests this
-revision keeps. The `make regress` figures come from one run of its 23 extra tests on
-`6bf5e54`, whose RTL this revision keeps (23 passed, 16.9 minutes at two jobs with the
-models built, beside layout runs).
+revision keeps. The `make regress` figures come from one run of its 24 extra tests (the list of
+`dv/regress.txt`, with `dg_corner16`) on `b09071d`, whose RTL this revision keeps (24
+passed, 6.2 minutes at three jobs, beside layout runs).
 
 Some figures below, and in `doc/layout.rst`, name revisions that are not in this history
 (`3a2d7c5`, `44c1535`, `5ec204f` and others). They were taken on working trees whose
