@@ -123,8 +123,9 @@ CI leaves these runs out to stay within its time:
   (`packer_overrun_reseed`, `ddc_lines_reseed`, `framer_identity_reseed`,
   `cascade_unit_reseed`, `top_random_traffic_2` to `_4`, `top_cascade_random_2` and
   `_3`, `fe_random_2` and `_3`), the macro-model runs `top_alias_tone_macros` and
-  `top_cascade_two_chip_macros`, and the power-on self-test at 24 and 40 channels
-  (`top_selftest_post_24`, `_40`).
+  `top_cascade_two_chip_macros`, the power-on self-test at 24 and 40 channels
+  (`top_selftest_post_24`, `_40`), and the delay generator's corner sweep
+  (`dg_corner16`).
 - `make mutants-proofs`, and `python3 dv/mutants/mutants.py run --plain <ids>` for the
   survivors listed in `dv/mutants/survivors.txt`.
 - `make synth`, `make pnr` and `make gate`.
