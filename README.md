@@ -472,9 +472,12 @@ ns slow, -0.083 ns fast), so the repair after the clock tree now aims 0.5 ns hig
 macros. With that margin (flow of `35f787c`) the framer meets every criterion. On the
 same flow the FFT and the decimator stopped in detailed routing when they reached their
 4 GiB memory caps (peak 4.2 GB resident, exit 2), and the spectral filter was stopped by
-hand in detailed routing at the end of the working time (exit 143). Their rows give the
-placement estimates at global route, where the decimator has -0.039 ns of hold at the
-slow corner. The channel buffer at 16 channels and the aperture unit, delay generator and
+hand in detailed routing at the end of the working time (exit 143). The decimator and the
+spectral filter were run again on the flow of `ab3146a` with caps of 7 and 5 GiB and were
+stopped by hand in detailed routing after 200 minutes, at the end of the working time.
+Their rows give the placement estimates at global route, where the decimator has
+-0.039 ns of hold at the slow corner. The channel buffer at 16 channels meets every
+criterion on the flow of `ab3146a` (201 minutes). The aperture unit, delay generator and
 beam sum at 8 channels have not been run on this flow. The earlier runs are listed in `doc/layout.rst`.
 
 <!-- pnr table start -->
@@ -485,8 +488,9 @@ beam sum at 8 channels have not been run on this flow. The earlier runs are list
 | `cascade` | `lbf_cascade` | default | 27522 | 0.738 | 53.1 | 4 | 1.300 / 0.000 | 0.368 / 0.000 | 6.865 / 0.000 | 0.181 / 0.000 | 0 | 0 | finish | spef | 74 | `381a76d` |
 | `framer` | `lbf_ols_framer` | default | 11490 | 1.310 | 54.8 | 13 | 3.001 / 0.000 | 0.327 / 0.000 | 7.685 / 0.000 | 0.105 / 0.000 | 0 | 0 | finish | spef | 58 | `381a76d` |
 | `fft` | `lbf_fft` | default | 139151 | 2.071 | 43.9 | 0 | 4.264 / 0.000 | 0.424 / 0.000 | 8.820 / 0.000 | 0.120 / 0.000 | not routed | not routed | global route (stopped in 5_2_route, exit 2) | placement | 61 | `381a76d` |
-| `specfilt` | `lbf_specfilt` | default | 98794 | 1.690 | 29.5 | 8 | 3.975 / 0.000 | 0.352 / 0.000 | 8.039 / 0.000 | 0.201 / 0.000 | not routed | not routed | global route (stopped in 5_2_route, exit 143) | placement | 85 | `381a76d` |
-| `ddc` | `lbf_ddc` | default | 144848 | 2.405 | 46.8 | 3 | 0.045 / 0.000 | -0.039 / -0.071 | 5.868 / 0.000 | 0.015 / 0.000 | not routed | not routed | global route (stopped in 5_2_route, exit 2) | placement | 82 | `381a76d` |
+| `specfilt` | `lbf_specfilt` | default | 98794 | 1.690 | 29.5 | 8 | 3.975 / 0.000 | 0.352 / 0.000 | 8.039 / 0.000 | 0.201 / 0.000 | not routed | not routed | global route (stopped in 5_2_route, exit 2) | placement | 200 | `381a76d` |
+| `ddc` | `lbf_ddc` | default | 144848 | 2.405 | 46.8 | 3 | 0.045 / 0.000 | -0.039 / -0.071 | 5.868 / 0.000 | 0.015 / 0.000 | not routed | not routed | global route (stopped in 5_2_route, exit 143) | placement | 200 | `381a76d` |
+| `chbuf16` | `lbf_chbuf` | 16 | 63633 | 1.917 | 60.7 | 4 | 2.469 / 0.000 | 0.401 / 0.000 | 7.320 / 0.000 | 0.161 / 0.000 | 0 | 0 | finish | spef | 201 | `381a76d` |
 
 <!-- pnr table end -->
 
@@ -558,16 +562,18 @@ cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on RT
 - CI time on two cores: `.ci/run` used 77.7 CPU minutes on `b09071d` (164.5 on
   `a06d864`, with more layout threads beside it), so on a two-core machine it needs about
   40 to 82 minutes, within CI's 120-minute limit. It has not been run on two cores.
-- Layout. Of the runs of the list, the packer, the framer and the cascade meet the
-  release criteria of `make pnr`. The control block at 16 channels stopped twice in global
+- Layout. Of the runs of the list, the packer, the framer, the cascade and the channel
+  buffer at 16 channels meet the release criteria of `make pnr`. The control block at 16 channels stopped twice in global
   route (the first stopped by hand, the second with overflow). With the new frame floorplan it was taken only to global placement
   and a global route of that placement, which left an overflow of 3,668 after 30 extra
   iterations over the macro rows: a miss, with that figure, at global route. The FFT and
   the decimator stopped in detailed routing at 4 GiB memory caps and the spectral filter
-  was stopped by hand there, each on RTL `381a76d`. The FFT has not been laid out on its
-  RAM lines, so the hold buffers of its layout are not known on this RTL. The channel
-  buffer at 16 channels and the aperture unit, delay generator and beam sum at 8 channels
-  have no finished run on this flow. The runs skip the repair after global route (GRT-0183 in the installed
+  was stopped by hand there, each on RTL `381a76d`. The decimator and the spectral filter
+  were stopped by hand in detailed routing again after 200 minutes, so neither has
+  finished in two attempts: their best figures are the global-route estimates of the
+  table (decimator hold -0.039 ns at the slow corner). The FFT has not been laid out on its
+  RAM lines, so the hold buffers of its layout are not known on this RTL. The aperture
+  unit, delay generator and beam sum at 8 channels have no run on this flow. The runs skip the repair after global route (GRT-0183 in the installed
   OpenROAD), so hold after routing rests on the margin of the repair after the clock tree.
   KLayout DRC and LVS have not run. The gate-level checks run on synthesized netlists only,
   without cell delays, and the self-test is the only test run on the whole block (Icarus,
