@@ -272,25 +272,20 @@ module lbf_dg_init
   localparam logic [NORM_W-1:0] NORM_LOW = NORM_UNIT - (NORM_W'(1) << 33);
   localparam logic [NORM_W-1:0] NORM_HIGH = NORM_UNIT + (NORM_W'(1) << 33);
 
-  logic check_running_q;
-  logic [CODE_W-1:0] code_index_q;
+  // The codes are taken in the first cycles of the channel sequence, which is longer.
+  logic check_running;
+  logic [CODE_W-1:0] code_index;
   logic signed [DIR_W-1:0] code;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_running_q <= 1'b0;
-      code_index_q <= '0;
-    end else if (start_i) begin
-      check_running_q <= 1'b1;
-      code_index_q <= '0;
-    end else if (check_running_q) begin
-      code_index_q <= code_index_q + 1'b1;
-      if (code_index_q == CODE_W'(NUM_CODES - 1)) check_running_q <= 1'b0;
-    end
+  if (COUNT < NUM_CODES) begin : gen_count_error
+    $error("lbf_dg_init: the channel sequence is shorter than the direction check");
   end
 
-  assign code = code_index_q[0] ? beam_i[code_index_q[CODE_W-1:1]].cos_theta :
-      beam_i[code_index_q[CODE_W-1:1]].sin_theta;
+  assign check_running = running_q && count_q < PATH_W'(NUM_CODES);
+  assign code_index = count_q[CODE_W-1:0];
+
+  assign code = code_index[0] ? beam_i[code_index[CODE_W-1:1]].cos_theta :
+      beam_i[code_index[CODE_W-1:1]].sin_theta;
 
   // Operand, split as s = 2^16 h + l with h signed and l unsigned
   localparam int unsigned CHECK_STAGES = 5;
@@ -313,7 +308,7 @@ module lbf_dg_init
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) check_valid_q <= '0;
-    else check_valid_q <= {check_valid_q[CHECK_STAGES-2:0], check_running_q};
+    else check_valid_q <= {check_valid_q[CHECK_STAGES-2:0], check_running};
   end
 
   assign operand_high = operand_q[DIR_W-1:HALF_W];
@@ -324,7 +319,7 @@ module lbf_dg_init
   // The sum of a beam's two squares is split at bit 32, low half first, so that no carry
   // runs through all 64 bits in one cycle.
   always_ff @(posedge clk_i) begin
-    check_index_q[0] <= code_index_q;
+    check_index_q[0] <= code_index;
     for (int k = 1; k < CHECK_STAGES; k++) check_index_q[k] <= check_index_q[k-1];
     operand_q <= code;
     high_square_q <= operand_high * operand_high;
@@ -353,7 +348,7 @@ module lbf_dg_init
 
   logic check_busy;
 
-  assign check_busy = check_running_q || (|check_valid_q);
+  assign check_busy = check_running || (|check_valid_q);
 
   // START STATE
   logic write_valid_q;
