@@ -141,11 +141,11 @@ each copy and require its self-test to report fail.
 
 Every figure below was measured by `make test` (the test named in the last column) at
 the stated size, unless another target is named. The `make test`, `make coverage` and
-`make mutants` figures come from the `.ci/run` of `b09071d` on a clean clone (145 tests
-passed, 16.5 minutes on 8 cores with layout runs beside it), whose RTL and tests this
-revision keeps. The `make regress` figures come from one run of its 24 extra tests (the list of
-`dv/regress.txt`, with `dg_corner16`) on `b09071d`, whose RTL this revision keeps (24
-passed, 6.2 minutes at three jobs, beside layout runs).
+`make mutants` figures come from the `.ci/run` of `31e1bc6` on a clean clone (145 tests
+passed, 12.4 minutes on 8 cores), whose RTL and tests this revision keeps. The `make regress` figures come from one run of its 24 extra tests (the list of
+`dv/regress.txt`, with `dg_corner16`) on `b09071d` (24 passed, 6.2 minutes at three
+jobs, beside layout runs), whose RTL differs from this revision's only in how the
+initializer sequences its direction check (`31e1bc6`).
 
 Some figures below, and in `doc/layout.rst`, name revisions that are not in this history
 (`3a2d7c5`, `44c1535`, `5ec204f` and others). They were taken on working trees whose
@@ -260,8 +260,8 @@ Other results:
 | `cascade.sby` | the cascade uses its FIFO within the FIFO's contract | 4 | 1 s | p7, pop while empty | 1 |
 
 - `make coverage` with 126 of the 145 passing tests merged (the models at other sizes than
-  16 channels and the self-test bug copies have no counters): lines 1,307 of 1,317 (99.2%)
-  and branches 1,868 of 1,898 (98.4%) of the block, and every cover property and covergroup bin hit
+  16 channels and the self-test bug copies have no counters): lines 1,300 of 1,310 (99.2%)
+  and branches 1,863 of 1,893 (98.4%) of the block, and every cover property and covergroup bin hit
   (`dv/coverage/README.rst`, report in `build/coverage/report.txt`). Both commit bins are
   hit by `top_commit_boundary` on purpose, one commit timed in a line's last input block
   and one while its last block enters the forward FFT.
@@ -270,7 +270,7 @@ Other results:
 |---|---|---|
 | ingest | 39 / 39 (100.0%) | 64 / 64 (100.0%) |
 | channel buffer | 39 / 39 (100.0%) | 98 / 98 (100.0%) |
-| delay generator | 292 / 292 (100.0%) | 203 / 208 (97.6%) |
+| delay generator | 285 / 285 (100.0%) | 198 / 203 (97.5%) |
 | aperture | 133 / 133 (100.0%) | 155 / 155 (100.0%) |
 | beam sum | 65 / 66 (98.5%) | 77 / 77 (100.0%) |
 | cascade | 45 / 45 (100.0%) | 154 / 156 (98.7%) |
@@ -282,7 +282,7 @@ Other results:
 | control | 268 / 269 (99.6%) | 386 / 390 (99.0%) |
 | self-test | 18 / 18 (100.0%) | 46 / 46 (100.0%) |
 | top | 7 / 7 (100.0%) | 23 / 23 (100.0%) |
-| block | 1,307 / 1,317 (99.2%) | 1,868 / 1,898 (98.4%) |
+| block | 1,300 / 1,310 (99.2%) | 1,863 / 1,893 (98.4%) |
 
   The cover points and their hit counts are listed in `build/coverage/report.txt`: 16
   `LBF_COVER` properties of the RTL and the bins of the two covergroups of
@@ -302,7 +302,7 @@ Other results:
   instead of retiring it. The rows on the FFT's delay lines and the delay generator's
   base followed their jobs to the RAM lines and the live-beam base (seeds 1401 and 1402,
   which drew M427 and M428 on the new row counter), and every proof was recorded again on
-  this RTL. The table below is the `make mutants` of the `.ci/run` of `b09071d` on a clean
+  this RTL. The table below is the `make mutants` of the `.ci/run` of `31e1bc6` on a clean
   clone, 349 rows. Not built counts the retired rows that do not build. Two are waived
   (M25, and M23, whose start-root bit no unit direction sets, in
   `dv/mutants/waived.txt`), and M267 survives as a listed known issue
@@ -366,14 +366,14 @@ Other results:
 | `lbf_top` | 4 | 0 | 0 | 0 | 1 | 0 |
 | all | 291 | 55 | 2 | 1 | 64 | 0 |
 
-- CI time: the `.ci/run` of `b09071d` on a clean clone with an empty HOME passed in 16.5
-  minutes on this 8-core machine, with three layout runs of two threads each beside it,
-  and used 77.7 CPU minutes. Lint, elaboration and formal took 5.0 minutes, `make test`
-  11.4 minutes at five jobs (36.6 CPU minutes, 27.4 of them model builds) and `make
-  coverage` 2 seconds after it, and `make mutants` 16.5 minutes at three jobs (schema
-  builds 11.1, schema runs 10.3 and plain reruns 15.9 CPU minutes). The run before it on
-  the same tree was stopped after its memory group killed two compilers, and its figures
-  are not used.
+- CI time: the `.ci/run` of `31e1bc6` on a clean clone with an empty HOME passed in 12.4
+  minutes on this 8-core machine, held to 14 GiB, and used 76.9 CPU minutes. Lint,
+  elaboration and formal took 3.5 minutes, `make test` 7.5 minutes at five jobs (35.8 CPU
+  minutes, 26.4 of them model builds) and `make coverage` 2 seconds after it, and `make
+  mutants` 12.4 minutes at three jobs (schema builds 10.5, schema runs 10.8 and plain
+  reruns 16.3 CPU minutes). Two earlier runs were cut short by their memory groups, which
+  killed two compilers at 6 GiB and the 128-channel Yosys elaboration at 8 GiB, and their
+  figures are not used. `b09071d` passed in 16.5 minutes beside three layout runs.
 
 ### Synthesis
 
@@ -559,7 +559,7 @@ cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on RT
   macro inputs (-0.58 ns in `chbuf128`, -0.68 ns in `backend128`, -0.80 ns in `top16`);
   the layout flow repairs hold, and that repair is shown only where a layout run reached
   it.
-- CI time on two cores: `.ci/run` used 77.7 CPU minutes on `b09071d` (164.5 on
+- CI time on two cores: `.ci/run` used 76.9 CPU minutes on `31e1bc6` (164.5 on
   `a06d864`, with more layout threads beside it), so on a two-core machine it needs about
   40 to 82 minutes, within CI's 120-minute limit. It has not been run on two cores.
 - Layout. Of the runs of the list, the packer, the framer, the cascade and the channel
