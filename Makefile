@@ -15,7 +15,7 @@ lint:
 	  echo "verilator -Wall, NUM_CHANNELS=$$n"; \
 	  verilator --lint-only -Wall $(VLT) -f $(FILELIST) --top-module lbf_top -GNUM_CHANNELS=$$n; \
 	  echo "slang, NUM_CHANNELS=$$n"; \
-	  slang -q -f $(FILELIST) --top lbf_top -G NUM_CHANNELS=$$n; \
+	  slang -q -Werror=width-trunc -f $(FILELIST) --top lbf_top -G NUM_CHANNELS=$$n; \
 	done
 
 elab:

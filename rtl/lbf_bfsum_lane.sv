@@ -72,13 +72,14 @@ module lbf_bfsum_lane
   end
 
   // ASSERTIONS
-  // The tree widths rely on these bounds. The data registers are not reset, so the checks
-  // start once they hold computed values.
+  // The tree widths rely on these bounds. The data registers are not reset, so each check
+  // starts once its register holds a computed value. The second beam's register loads only
+  // in tick cycles, so it is checked after each tick.
   localparam logic signed [INTERP_W-1:0] INTERP_MAX = INTERP_W'(20480);
   localparam logic signed [CONTRIB_W-1:0] CONTRIB_MAX = CONTRIB_W'(327675);
 
   `LBF_ASSERT(a_interp_in_range, ##2 (interp_q >= -INTERP_MAX && interp_q <= INTERP_MAX))
   `LBF_ASSERT(a_first_in_range, ##4 (first_o >= -CONTRIB_MAX && first_o <= CONTRIB_MAX))
-  `LBF_ASSERT(a_second_in_range, ##4 (second_o >= -CONTRIB_MAX && second_o <= CONTRIB_MAX))
+  `LBF_ASSERT(a_second_in_range, tick_i |=> (second_o >= -CONTRIB_MAX && second_o <= CONTRIB_MAX))
 
 endmodule

@@ -322,6 +322,18 @@ module lbf_regs
     return (old & ~mask) | (data & mask);
   endfunction
 
+  // Only the addressed mask word takes the write.
+  logic [NUM_CHANNELS-1:0] dead_mask_written;
+
+  always_comb begin
+    dead_mask_written = dead_mask_q;
+    for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
+      if (mask_index == MASK_INDEX_W'(lane / 32) && byte_mask[lane%32]) begin
+        dead_mask_written[lane] = pwdata_i[lane%32];
+      end
+    end
+  end
+
   function automatic logic [31:0] count(logic [31:0] value, logic clear, logic [31:0] increment);
     logic [32:0] sum;
     sum = {1'b0, clear ? 32'd0 : value} + {1'b0, increment};
@@ -356,11 +368,7 @@ module lbf_regs
           irq_enable_q <= lbf_irq_t'(merge(32'(irq_enable_q), pwdata_i, byte_mask));
         end
         if (is_mask) begin
-          dead_mask_q <= NUM_CHANNELS'(merge(
-              dead_mask_padded,
-              (MASK_WORDS * 32)'(pwdata_i) << (32 * mask_index),
-              (MASK_WORDS * 32)'(byte_mask) << (32 * mask_index)
-          ));
+          dead_mask_q <= dead_mask_written;
         end
         if (is_lane) begin
           lane_offset_q[lane_index] <=

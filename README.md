@@ -81,7 +81,7 @@ and SciPy. The macro-model tests read the IHP SG13G2 SRAM models from `$PDK_ROOT
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the 128- and 16-channel builds |
+| `make lint` | Verilator `-Wall` and slang, with implicit truncation an error, on the 128- and 16-channel builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make test` | every self-checking test of `dv/tests.txt` through `dv/run.py`, with line, branch and cover-point counters in the 16-channel models |
 | `make coverage` | merges the counters of `make test` and checks 90% of lines and branches per unit and for the block, and every cover point (`dv/coverage/`) |
