@@ -142,6 +142,7 @@ module lbf_tb_top
   logic adc_announce;  // write the adc origin to fires.txt when its first line goes out
   bit strobe_gap[longint];
   bit strobe_double[longint];
+  bit strobe_on;  // the strobe runs, from time 0 unless +strobe_off
 
   assign strobe_next = phase_q;
   assign period_next = period_q + 1;
@@ -175,6 +176,7 @@ module lbf_tb_top
     dut_base = 0;
     dut_base_valid = 1'b0;
     adc_announce = 1'b0;
+    strobe_on = !$test$plusargs("strobe_off");
     adc_valid = 1'b0;
     row_q = idle_row();
     ramp_load = 1'b0;
@@ -198,7 +200,8 @@ module lbf_tb_top
     index = period_next - origin;
     phase_q <= ~phase_q;
     if (strobe_next) period_q <= period_next;
-    adc_valid <= strobe_next ? !strobe_gap.exists(period_next) : strobe_double.exists(period_q);
+    adc_valid <= strobe_on && (strobe_next ? !strobe_gap.exists(period_next)
+                                           : strobe_double.exists(period_q));
     if (strobe_next) begin
       if (adc_announce && index >= 0 && dut_base_valid) begin
         $fdisplay(fire_file, "# adc %0d", origin - dut_base);
@@ -207,7 +210,7 @@ module lbf_tb_top
       if (index >= 0 && index < longint'(adc_rows.size())) row_q <= adc_rows[index];
       else row_q <= idle_row();
       // The first strobe the block sees only locks its phase, and period 0 follows.
-      if (!dut_base_valid && rst_n && cycle + 1 >= release_cycle + 2) begin
+      if (!dut_base_valid && strobe_on && rst_n && cycle + 1 >= release_cycle + 2) begin
         dut_base <= period_next + 1;
         dut_base_valid <= 1'b1;
         note($sformatf("first strobe after reset in release cycle + %0d", cycle + 1 - release_cycle));
@@ -468,6 +471,24 @@ module lbf_tb_top
     end
   end
 
+  // Outputs of our chip that are not at their reset value, every one but m_axis_tdata_o
+  function automatic string active_outputs();
+    string text;
+    text = "";
+    if (our_pready !== 1'b0) text = {text, " pready_o"};
+    if (our_pslverr !== 1'b0) text = {text, " pslverr_o"};
+    if (our_prdata !== '0) text = {text, " prdata_o"};
+    if (irq !== 1'b0) text = {text, " irq_o"};
+    if (tvalid !== 1'b0) text = {text, " m_axis_tvalid_o"};
+    if (tlast !== 1'b0) text = {text, " m_axis_tlast_o"};
+    if (tuser !== 1'b0) text = {text, " m_axis_tuser_o"};
+    if (cas_valid_out !== 1'b0) text = {text, " cas_valid_o"};
+    if (cas_first_out !== 1'b0) text = {text, " cas_first_o"};
+    if (cas_tag_out !== '0) text = {text, " cas_tag_o"};
+    if (cas_sum_out !== '0) text = {text, " cas_sum_o"};
+    return text;
+  endfunction
+
   // SCRIPT COMMANDS
   task automatic assert_reset();
     @(posedge clk);
@@ -693,6 +714,24 @@ module lbf_tb_top
           stuck_value[OUR_LANE+number] = b[0] ? ADC_W'(1) << a : '0;
           stuck_first[OUR_LANE+number] = origin + number2;
           stuck_last[OUR_LANE+number] = origin + longint'(data);
+        end
+        "strobe": begin
+          void'($sscanf(line, "%s %s", command, text));
+          if (text != "on" && text != "off") $fatal(1, "strobe on|off, not '%s'", text);
+          // The flag changes at a falling edge, clear of the edge that samples it.
+          @(negedge clk);
+          strobe_on = text == "on";
+        end
+        "expect_idle": begin
+          void'($sscanf(line, "%s %d", command, number));
+          repeat (number) begin
+            @(posedge clk);
+            text = active_outputs();
+            if (text.len() != 0) begin
+              fail($sformatf("outputs not at their reset value:%s", text));
+              break;
+            end
+          end
         end
         "strobe_gap": begin
           void'($sscanf(line, "%s %d", command, number));
