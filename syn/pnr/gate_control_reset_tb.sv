@@ -8,7 +8,7 @@ module gate_control_reset_tb;
   localparam int NUM_SLOTS = 4;
   localparam int NUM_BANKS = 2;
   localparam int PERIOD_W = 32;
-  localparam int DESC_W = 422;
+  localparam int DESC_W = 502;
   localparam int STATUS_W = 27;
   localparam int POINT_W = 32;
   localparam int TABLE_W = 64 * 16;  // apodization or gain table
