@@ -154,13 +154,25 @@ module lbf_sram_2p #(
   end
 
   // ASSERTIONS
-  // The wrapper has no reset, so these hold in every cycle. A read and a write of one row in
-  // the same cycle is undefined on the macros, while the behavioral array returns old data.
-  `LBF_ASSERT(a_no_same_row, we_i && re_i |-> waddr_i != raddr_i, clk_i, 1'b1)
-  `LBF_ASSERT_KNOWN(a_we_known, we_i, clk_i, 1'b1)
-  `LBF_ASSERT_KNOWN(a_re_known, re_i, clk_i, 1'b1)
-  `LBF_ASSERT(a_write_known, we_i |-> !$isunknown({waddr_i, wdata_i}), clk_i, 1'b1)
-  `LBF_ASSERT(a_raddr_known, re_i |-> !$isunknown(raddr_i), clk_i, 1'b1)
+  // The wrapper has no reset, so these hold in every cycle from the second clock edge on. In
+  // simulation a block reset that starts low has no falling edge and reaches the flops that
+  // drive the ports only at the first edge. A read and a write of one row in the same cycle
+  // is undefined on the macros, while the behavioral array returns old data.
+`ifndef SYNTHESIS
+  logic clocked_q;  // simulation only
+
+  initial begin
+    clocked_q = 1'b0;
+    @(posedge clk_i);
+    clocked_q <= 1'b1;
+  end
+`endif
+
+  `LBF_ASSERT(a_no_same_row, clocked_q && we_i && re_i |-> waddr_i != raddr_i, clk_i, 1'b1)
+  `LBF_ASSERT(a_we_known, clocked_q |-> !$isunknown(we_i), clk_i, 1'b1)
+  `LBF_ASSERT(a_re_known, clocked_q |-> !$isunknown(re_i), clk_i, 1'b1)
+  `LBF_ASSERT(a_write_known, clocked_q && we_i |-> !$isunknown({waddr_i, wdata_i}), clk_i, 1'b1)
+  `LBF_ASSERT(a_raddr_known, clocked_q && re_i |-> !$isunknown(raddr_i), clk_i, 1'b1)
 
 endmodule
 
