@@ -5,6 +5,7 @@ module lbf_delay_monitor
     parameter int unsigned NUM_CHANNELS = 128
 ) (
     input logic clk_i,
+    input logic rst_ni,
     input lbf_timebase_t tb_i,
     input lbf_desc_t desc_i[NUM_SLOTS],
     input logic dg_fill_i,
@@ -30,9 +31,11 @@ module lbf_delay_monitor
     end
   end
 
+  // A block reset that starts low in simulation reaches the flops only at the first edge, so
+  // nothing is recorded in reset.
   always @(posedge clk_i) begin
     // Fill periods are recorded too, marked in the tag, to check the window fill contract.
-    if (fd != 0 && (dg_valid_i || (dg_fill_i && tb_i.tick))) begin
+    if (fd != 0 && rst_ni && (dg_valid_i || (dg_fill_i && tb_i.tick))) begin
       logic [PERIOD_W-1:0] fire;
       fire = desc_i[dg_tag_i.slot].fire_period;
       $fwrite(fd, "%u", {dg_tag_i.slot, dg_tag_i.first, dg_tag_i.last, !dg_valid_i, 14'd0,
@@ -66,6 +69,7 @@ bind lbf_top lbf_delay_monitor #(
     .NUM_CHANNELS(NUM_CHANNELS)
 ) u_delay_monitor (
     .clk_i     (clk_i),
+    .rst_ni    (rst_n),
     .tb_i      (tb),
     .desc_i    (desc),
     .dg_fill_i (dg_fill),
