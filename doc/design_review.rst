@@ -382,3 +382,28 @@ rows L9 to L12 from a later reading of the known issues and of the first FFT lay
      - EQY proves the planted copy equal to the product at every output of the 16-channel
        ``lbf_top``, so the row moved to the self-test proofs.
      - ``dv/selftest_proofs/f2.eqy``, checked by ``make mutants``
+   * - L13
+     - A ``DEAD_MASK`` write at 128 channels passed the 128-bit mask, write data and byte
+       mask through the 32-bit merge function of the register block.
+     - Words 1 to 3 read 0 after every write, and lanes 32 to 127 marked dead added their
+       samples at full weight to every line.
+     - high
+     - The write takes each lane's bit from the addressed word under its byte strobe.
+       ``make lint`` runs slang with implicit truncation as an error.
+     - ``top_dead_mask_128``, ``make lint``
+   * - L14
+     - Checks looked at values that no cycle had computed yet. A beam-sum lane's
+       second-beam output loads only in tick cycles and is not reset, so before the first
+       ADC strobe it held its start value. The RAM wrappers' checks, which reset does not
+       disable, sampled the ports at the first clock edge, before a block reset that
+       starts low had reached the flops that drive them in simulation.
+     - Leaving reset with the strobe held off, ``a_second_in_range`` failed five cycles
+       later on some start states, and ``a_no_same_row`` of a framer RAM at the first
+       edge on others. The sum and delay monitors also recorded the valids of that edge,
+       and ``top_e2e_linear`` failed its check on four of its first twelve seeds.
+     - low
+     - The second-beam check follows each tick, and the wrapper checks start at the
+       second clock edge. The monitors record nothing while the block is in reset. No
+       synthesized logic changed.
+     - ``top_reset_quiet_16``, ``_16_2``, ``_16_3``, ``top_reset_quiet_128``, ``_128_2``,
+       ``_128_3``
