@@ -197,7 +197,8 @@ Each field is unsigned unless marked signed. Reserved bits are zero.
    * - Bits
      - Field
    * - 0
-     - dropped: the line was cut by an overrun and must be discarded
+     - dropped: the line was cut by an overrun and must be discarded. In a dropped
+       trailer only bit 0 and the reserved bits are defined.
    * - 1
      - tracking fault in the delay generator
    * - 2
@@ -511,19 +512,22 @@ Access types:
      - ``DEAD_MASK[i]``
      - RW
      - 0
-     - dead lanes 32 i to 32 i + 31, one bit per lane, i < ceil(``NUM_CHANNELS`` / 32)
+     - dead lanes 32 i to 32 i + 31, one bit per lane, i < ceil(``NUM_CHANNELS`` / 32).
+       Bits of lanes at or above ``NUM_CHANNELS`` are reserved.
    * - 0x100 + 4 c
      - ``LANE_OFFSET[c]``
      - RW
      - 0
      - offset of lane c, signed, in 11:0. Bits 31:12 read as copies of bit 11, and
-       only byte lanes 0 and 1 of a write are used.
+       only byte lanes 0 and 1 of a write are used. A write acts on the lane's samples
+       from the first phase-1 cycle after it completes.
    * - 0x300 + 4 i
      - ``RAMP_FAIL[i]``
      - RO
      - 0
      - sticky ramp-check fail bits of lanes 32 i to 32 i + 31, cleared by reset and
-       when ``CTRL.TEST_PATTERN`` is set after being clear
+       when ``CTRL.TEST_PATTERN`` is set after being clear. Bits of lanes at or above
+       ``NUM_CHANNELS`` are reserved.
    * - 0x400 + 4 c
      - ``RAMP_ERRORS[c]``
      - RO
@@ -657,6 +661,7 @@ Every transfer has wait states, so ``pready_o`` is a register output.
   ``pready_o`` low, then one with ``pready_o`` high.
 * A shadow access takes three access cycles: two with ``pready_o`` low, then one with
   ``pready_o`` high.
+* An access at 0x20000 and above takes two access cycles, like a register access.
 * A refused access takes the same number of cycles as an accepted one, ends with
   ``pslverr_o`` high, changes nothing and reads as zero.
 
@@ -758,8 +763,8 @@ c + 1 on. The block has one clock and one reset, so every reset resets the whole
        or is armed. The word is written and the commit is aborted at the edge that ends
        W. ``CRC_FAIL`` is not raised, ``CRC_COMPUTED`` keeps its value and the banks do
        not swap. A write completing in the cycle in which the check ends, or in which the
-       swap would happen, counts as before it, so it aborts. A swap never happens in A,
-       A + 1 or W of a shadow write, or in A or A + 1 of a shadow read. A shadow write
+       swap would happen, counts as before it, so it aborts. A swap never happens in A
+       or A + 1 of a shadow access, or in W of an accepted shadow write. A shadow write
        refused with PSLVERR does not abort. The host must request the commit again.
      - From W + 1: ``COMMIT_PENDING`` and ``COMMIT_ARMED`` clear, ``IRQ_RAW.COMMIT_ABORT``
        set, ``IRQ_RAW.CRC_FAIL`` clear, ``CRC_COMPUTED`` and ``GENERATION`` unchanged, the
@@ -830,8 +835,10 @@ c + 1 on. The block has one clock and one reset, so every reset resets the whole
        dropped trailer) has been written into the output FIFO or the line has been
        removed by an overrun. The self-test line holds a slot too. K and the enable keep
        their values. A fire in A or W does not refuse the write, and its line runs with
-       the new values. A write that would leave K above 32 is refused in the same way.
-       While ``FROZEN`` is set no line is in flight.
+       the new values. The self-test line counts as fired in its admission cycle, the
+       tick cycle of its F: a write with A up to that cycle is accepted and the line runs
+       with the new values. A write that would leave K above 32 is refused in the same
+       way. While ``FROZEN`` is set no line is in flight.
      - PSLVERR, and ``CASCADE`` reads the old value. A write while frozen or before the
        first fire reads back, and a line fired in A of an accepted write follows the new
        K.
@@ -913,7 +920,9 @@ c + 1 on. The block has one clock and one reset, so every reset resets the whole
    * - fire dropped in cycle d (d = E0 for a fire during an evaluation, E7 for a fire
        refused by rules 2 to 7)
      - ``LAST_DROP`` in d + 1, ``FIRE_DROPPED`` and ``IRQ_RAW.LINE_DROP`` in d + 2. The
-       second of two drops in one cycle one cycle later.
+       second of two drops in one cycle one cycle later. When two drops meet in one
+       cycle, ``LAST_DROP`` shows the later fire's index from d + 1 and never the earlier
+       one's.
    * - ``CTRL`` write completing in W
      - ``CTRL`` in W + 1. Rule 1 refuses a fire from W + 1 when ``FREEZE`` is set, and
        passes one from W + 2 when it is cleared, because the freeze state returns to
@@ -926,5 +935,13 @@ c + 1 on. The block has one clock and one reset, so every reset resets the whole
        ``IRQ_RAW.COMMIT_DONE`` in S + 1
    * - shadow write completing in W during a check or while armed
      - ``COMMIT_PENDING`` or ``COMMIT_ARMED`` clear and ``IRQ_RAW.COMMIT_ABORT`` in W + 1
+   * - self-test end cycle e
+     - ``SELFTEST_STATUS`` and ``SELFTEST_SIGNATURE`` in e + 1,
+       ``IRQ_RAW.SELFTEST_DONE`` in e + 2
+   * - cascade event decided in cycle d, the registration cycle (the cycle after
+       arrival) of the partner's first sample (mismatch, older tag) or of the sample
+       that finds the FIFO full (overflow), or the evaluation cycle of the missing
+       sample (late)
+     - the counter and ``IRQ_RAW.CASCADE`` in d + 2
    * - ``IRQ_RAW`` bit first read as set in cycle c
      - ``IRQ_STATUS`` in c when enabled, ``irq_o`` high in c + 1

@@ -52,7 +52,8 @@ reset, modulo 2^32.
 
 The sample strobed in period t has buffer position t. A ``tx_fire_i`` pulse in either
 cycle of period F fires the line at period F, and the sample strobed in period F is the
-line's acoustic time zero.
+line's acoustic time zero. A fire before the lock is evaluated with F = 0, and its line
+runs from period 0.
 
 Interface timing inside the block
 ---------------------------------

@@ -98,9 +98,11 @@ index saturates at 16,383, which matches no sample. Samples received before the 
 
 We keep a record of each of our last four admitted lines: its tag (line index and
 generation bits 3:0 of its descriptor), its sample count N and its cascade state. A line
-is started once sample 0 has been evaluated and ended once sample N - 1 has. At most one
-line is admitted and not started at any time, because PRI_MIN exceeds L_MAX + CAS_LEAD +
-CAS_K_MAX. Lines of the built-in self-test bank take no part in the matching below.
+is a record from E9 of its fire (the cycle after its ``admit_valid_i`` pulse), so a
+partner's first sample registered in E8 or earlier is not matched to it. A line is started
+once sample 0 has been evaluated and ended once sample N - 1 has. At most one line is
+admitted and not started at any time, because PRI_MIN exceeds L_MAX + CAS_LEAD +
+CAS_K_MAX. A self-test line takes one of the four records but never matches.
 
 When the first sample of a partner line is registered, its tag is compared with the
 records, each in its state at the start of that cycle, and the first rule that applies

@@ -142,12 +142,12 @@ Every cycle in which a host access takes the row port before the prefix is read 
 first access cycle of any shadow access, the last access cycle of a shadow write) delays
 this by one cycle.
 
-A swap happens in a cycle when the commit is armed, no shadow write completes, no shadow
-access is in its first two access cycles, no fire is being evaluated (E1 to E7 below), and
-either a fire arrives or no descriptor slot is valid. An idle sequencer therefore swaps in
-the first armed cycle. In the swap cycle the active bank flips, the generation increases
-by one and the banks become valid. A fire in the swap cycle is evaluated against the new
-bank and generation.
+A swap happens in a cycle when the commit is armed, no accepted shadow write completes, no
+shadow access is in its first two access cycles, no fire is being evaluated (E1 to E7
+below), and either a fire arrives or no descriptor slot is valid. An idle sequencer
+therefore swaps in the first armed cycle. In the swap cycle the active bank flips, the
+generation increases by one and the banks become valid. A fire in the swap cycle is
+evaluated against the new bank and generation.
 
 The shadow is busy while any valid descriptor slot names the shadow bank. This is the
 case from a swap until the packer has finished the last line of the old bank.

@@ -758,6 +758,5 @@ cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on RT
   the aperture keeps the mask latched at admission, so a lane marked dead during a line
   keeps its weight in that line but adds zeros from the write on. `doc/interface.rst`
   states this and has the host write the mask while frozen (`top_collide_dead_mask`).
-  `LANE_OFFSET` also acts from the sample period after the write.
 - The register read-back of `LANE_OFFSET` and `RAMP_ERRORS` is a 128-to-1 multiplexer at
   128 channels.
