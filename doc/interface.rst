@@ -831,9 +831,13 @@ c + 1 on. The block has one clock and one reset, so every reset resets the whole
        with its line index and fire period.
    * - ``CASCADE`` write with a line in flight
      - The write is refused with PSLVERR when, in A, a descriptor slot is valid or a fire
-       is in E1 to E7. A slot is valid from E8 of an admitted fire until its trailer (or
-       dropped trailer) has been written into the output FIFO or the line has been
-       removed by an overrun. The self-test line holds a slot too. K and the enable keep
+       is in E1 to E7. A slot is valid from E8 of an admitted fire up to and including
+       the cycle after the packer finishes the line: the write of its trailer, for a line
+       cut by an overrun the write of its dropped trailer or the arrival of its last
+       sample, whichever is later, and for a line removed without trace the overrun or
+       the arrival of its last sample, whichever is later. The self-test line holds a
+       slot too, and at a self-test time-out it leaves it at the end of the time-out
+       cycle. K and the enable keep
        their values. A fire in A or W does not refuse the write, and its line runs with
        the new values. The self-test line counts as fired in its admission cycle, the
        tick cycle of its F: a write with A up to that cycle is accepted and the line runs
