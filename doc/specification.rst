@@ -52,7 +52,8 @@ reset, modulo 2^32.
 
 The sample strobed in period t has buffer position t. A ``tx_fire_i`` pulse in either
 cycle of period F fires the line at period F, and the sample strobed in period F is the
-line's acoustic time zero.
+line's acoustic time zero. A fire before the lock is evaluated with F = 0, and its line
+runs from period 0.
 
 Interface timing inside the block
 ---------------------------------
@@ -135,8 +136,9 @@ Descriptors
 
 An accepted fire takes one of four descriptor slots (``lbf_desc_t``): line index,
 generation, bank, the decoded scan entry, B and F. The dead-element mask is latched into
-the slot at admission. A slot is freed when the packer has finished the line (trailer
-written or the line removed by an overrun), never earlier. The per-line status
+the slot at admission. A slot is valid from E8 of an admitted fire up to and including
+the cycle after the packer finishes the line (its trailer written, or for a line cut or
+removed by an overrun the later of that event and the arrival of its last sample). The per-line status
 (``lbf_line_status_t``) lives in the slot. The cascade bits are written by the cascade
 unit one cycle after the evaluation of the line's last sample, the rest by the front end at the line's
 last sample.
