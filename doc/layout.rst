@@ -472,9 +472,10 @@ commands ``apb_write``, ``apb_read``, ``poll``, ``sink``, ``wait``, ``wait_cycle
 ``wait_irq`` and ``end``, and it stops with an error at any other command, so the other
 self-test scripts cannot run on it as they are.
 
-The 8-channel block is not much smaller than the 16-channel one (686,665 cells against
-about 913,000), because the units that do not scale with the channel count make up most of
-it, but its Icarus model fits in 6.4 GB where the 16-channel model took 7.8 GB.
+The 8-channel block is not much smaller than the 16-channel one (687,143 cells against
+914,478 in ``top16``), because the units that do not scale with the channel count make up
+most of it, but its Icarus model fits in 6.3 GB where the 16-channel model took 7.8 GB in
+an earlier run.
 
 We do not run the netlist in Verilator. On the netlist of ``44c1535`` (458,753 cell
 instances after the replicated units are merged), Verilator's lint pass alone grew past
@@ -484,9 +485,9 @@ into 2.4 million assignments.
 Results
 ~~~~~~~
 
-``make gate`` passed on RTL ``381a76d`` in 42 minutes (2,530 s) on our 8-core machine, with
-layout runs and CI beside it, held to 7 GiB of address space (``prlimit --as``). Memory is
-the peak resident size that each step printed.
+``make gate`` passed on revision ``7b8c0e8`` in 20 minutes on our 8-core machine, with a
+layout run beside it, held to 8 GiB by its own memory control group. Memory is the peak
+resident size that each step printed.
 
 .. list-table::
    :header-rows: 1
@@ -496,34 +497,34 @@ the peak resident size that each step printed.
      - Wall time
      - Peak memory
    * - ``control16`` synthesis
-     - 49,022 cells, 20 of them SRAM macros
-     - 40 s
+     - 50,427 cells, 20 of them SRAM macros
+     - 23 s
      - 0.2 GB
    * - Control block model build
      - built
-     - 12 s
+     - 6 s
      - 0.6 GB
    * - Control block from X, ``post_en_i`` high and low, 1,000 cycles each
      - passed, all 24 output ports known in every cycle
-     - 20 s each
+     - 7 s each
      - 0.2 GB
    * - ``top8`` synthesis
-     - 686,665 cells
-     - 492 s
+     - 687,143 cells
+     - 343 s
      - 1.0 GB
    * - ``top8`` netlist for Icarus
      - written
-     - 54 s
-     - 3.1 GB
+     - 29 s
+     - 3.2 GB
    * - Self-test model build
      - built
-     - 86 s
-     - 6.4 GB
+     - 46 s
+     - 6.3 GB
    * - Self-test run, 3,109 cycles
-     - passed. ``irq_o`` rose in cycle 3,066, the status read ``DONE`` and ``PASS`` and the
-       signature ``28515b23``, the model's 8-channel signature. No packet, no check error,
-       and the eight control outputs of the block known in every cycle after reset
-     - 1,802 s
+     - passed. The status read ``DONE`` and ``PASS`` and the signature ``28515b23``, the
+       model's 8-channel signature. No packet, no check error, and the eight control
+       outputs of the block known in every cycle after reset
+     - 714 s
      - 2.5 GB
 
 The first run of this check, on ``fb1ec31``, found seven outputs of the control block

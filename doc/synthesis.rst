@@ -7,7 +7,7 @@ times the netlist with OpenSTA at 64 MHz. It runs up to three builds at once
 and worst slack per run to ``build/syn/report.md``. The README carries the measured table.
 
 A 128-channel unit run needs up to 6 GB, so three at once fit a 24 GB machine, and
-``top128`` needs more (see below). On a machine
+``top128`` needs more than 10 GB (see below). On a machine
 shared with other builds, ``SYNTH_LAUNCH`` names a command that each run is started
 through, such as a script that waits for a free slot.
 
@@ -62,14 +62,13 @@ the nets it reports (3,984 buffers for 38,676 nets with a fanout violation in th
 SDC at the input ports. ``run.sh`` takes ``norepair`` as a fourth argument for this, writes
 ``buffer.skipped`` into the run folder, and the report shows the repair as not run.
 
-The Yosys step of ``top128`` (``syn/synth.tcl`` as ``make synth`` runs it) took 38 minutes
-and 1.9 GB on revision ``2b77bd8`` on the shared machine and gave 4,173,054 cells,
-70.09 mm^2, 277,763 flops and 98 macros. Its OpenSTA step is the memory limit of the
-run: OpenSTA held 8.1 GB once the netlist was read, and ``sta.tcl`` had not finished the
-setup path search after 17 minutes at a quarter of one core, when it was stopped to keep
-the machine's memory free for the unit runs. ``make synth`` with ``top128`` therefore
-needs about 8 GB more than the unit runs, and the whole-block timing at 128 channels has
-not been measured by ``make synth``.
+The Yosys step of ``top128`` (``syn/synth.tcl`` as ``make synth`` runs it) took 10.9
+minutes and 1.4 GB on revision ``9a576a6`` and gave 4,097,086 cells, 67.40 mm^2, 261,541
+flops and 102 macros. Its OpenSTA step is the memory limit of the run. Held to 10 GiB by
+its own memory control group, OpenSTA read the netlist in 12 seconds and was stopped by
+the limit 194 seconds after it started, at 10.5 GB resident, before any path was timed.
+``make synth`` with ``top128`` therefore needs more than 10 GB in one step, and the
+whole-block timing at 128 channels has not been measured.
 
 Flow
 ----

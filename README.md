@@ -222,7 +222,14 @@ Other results:
   output is checked in reset and in the two cycles after it in every top-level test, an
   APB transfer across the release of reset and one withdrawn in reset are served as the
   interface note states (`top_collide_reset_apb`), and so is the self-test strap around a
-  reset (`top_collide_reset_strap`).
+  reset (`top_collide_reset_strap`). From random start states, the block leaves reset
+  with no ADC strobe and keeps every output at its reset value for 1,000 cycles with every
+  assertion on, reads its reset values, then locks to the late strobe and gives a line
+  bit-exact with the model (`top_reset_quiet_16`, `_16_2`, `_16_3` and
+  `top_reset_quiet_128`, `_128_2`, `_128_3`, three start states at each size).
+- At 128 channels every `DEAD_MASK` word reads back each full and byte-strobed write, and
+  lines across lanes 32 to 127 with dead lanes in every word match the model in their
+  packets, beam sums and cascade output (`top_dead_mask_128`).
 - Colliding requests: a fire against the commit swap, shadow writes and reads against the
   swap, fires right after a dropped and after a refused fire and around a `FREEZE` write,
   a commit and a fire during a self-test, a commit and shadow writes while freezing or
@@ -385,14 +392,14 @@ been run in one piece.
 
 | Run | Revision | Cells | Area (mm^2) | Flops | Macros | Repair buffers | Worst setup (ns) | Flop to flop (ns) | At a port (ns) | Worst hold (ns) |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `top16` (`lbf_top`, 16 channels) | `6d0b789` | 912,788 | 19.76 | 97,364 | 58 | 4,174 | +3.216 | +3.649 | +3.216 | -0.799 |
-| `top128` (`lbf_top`, 128 channels) | `2b77bd8` | 4,173,054 | 70.09 | 277,763 | 98 | not run | not timed | not timed | not timed | not timed |
+| `top16` (`lbf_top`, 16 channels) | `7b8c0e8` | 914,478 | 19.83 | 78,884 | 74 | 4,451 | +3.345 | +3.649 | +3.345 | -0.799 |
+| `top128` (`lbf_top`, 128 channels) | `9a576a6` | 4,097,086 | 67.40 | 261,541 | 102 | not run | not timed | not timed | not timed | not timed |
 | `chbuf128` | `7d3d931` | 289,861 | 13.00 | 50,734 | 32 | 18,535 | +1.102 | +1.102 | +2.941 | -0.582 |
 | `delaygen128` | `7d3d931` | 1,116,042 | 14.25 | 72,305 | 0 | not run | +3.710 | +4.611 | +3.710 | +0.223 |
 | `apod128` | `7d3d931` | 578,973 | 7.97 | 42,313 | 0 | 25,000 | +1.736 | +2.021 | +1.736 | +0.223 |
 | `bfsum128` | `7d3d931` | 1,604,344 | 18.39 | 33,780 | 0 | 32,030 | +2.022 | +4.100 | +2.022 | +0.199 |
 | `backend128` | `7d3d931` | 81,074 | 1.81 | 15,391 | 3 | 2,682 | +2.123 | +3.990 | +2.123 | -0.684 |
-| `control128` | `7d3d931` | 84,115 | 4.39 | 19,815 | 20 | 19,177 | +3.157 | +6.542 | +3.157 | -0.527 |
+| `control128` | `7b8c0e8` | 86,863 | 4.44 | 20,419 | 20 | 19,604 | +2.471 | +6.600 | +2.471 | -0.527 |
 | `fft` (`lbf_fft`, before the RAM lines) | `421eb74` | 85,566 | 1.467 | 15,212 | 0 | 406 | +5.372 | +5.372 | +5.603 | +0.223 |
 | `fft` (`lbf_fft`) | `48d14b7` | 79,323 | 1.421 | 5,628 | 8 | 403 | +4.604 | +4.604 | +5.228 | -0.758 |
 | `delaygen16` (before the direction check) | `421eb74` | 175,922 | 2.281 | 12,268 | 0 | not recorded | +4.32 | +4.94 | not recorded | not recorded |
@@ -400,28 +407,25 @@ been run in one piece.
 
 Notes on the rows:
 
-- `top16` is the whole 16-channel block of this revision's RTL: no failing setup path.
-  The run took 10.9 minutes in Yosys, 4.1 in the fanout repair (3.6 GB) and 1.9 in
-  OpenSTA. It keeps 58 macros, with 6.01 mm^2 of macro area (from the macros' LEF sizes).
-  On `b9ce206`, before the 64-row macros, the 256 x 48 spectral-filter macros, the 15-bit
-  window base and the other fixes at the range limits, the same run gave 909,822 cells,
-  20.23 mm^2, 97,848 flops, 58 macros with 6.47 mm^2 of macro area, +1.257 ns of setup
-  slack and -0.799 ns of hold. The macro area fell by 0.46 mm^2: the partner FIFO now
-  takes three 64 x 32 and one 64 x 22 macro, the alignment RAM three 64 x 64 and each
-  spectral-filter delay line one 256 x 48 macro. Earlier, before the decimator rebuild,
-  `top16` failed by -2.73 ns at the halfband tap select (1,009,619 cells, 22.66 mm^2 and
-  70 macros on `e424055`).
-- Every row but `top16` and `top128` was taken on `7d3d931`, in three `make synth`
+- `top16` and `control128` were taken on `7b8c0e8`, whose RTL this revision keeps.
+  `top16` is the whole 16-channel block with no failing setup path. Its worst path runs
+  from the APB address to a flop of the register block, and its worst flop-to-flop
+  path from the channel-buffer window through the tap select of a beam-sum lane, so the
+  delay-generator initializer's product meets the clock in the block too. The run took 4.7 minutes in Yosys, 2.0 in the fanout repair
+  (3.6 GB) and 1.0 in OpenSTA. Its 74 macros include the 16 two-port macros of the FFTs'
+  shuffle lines.
+- The other rows of `make synth`'s list were taken on `7d3d931`, in three `make synth`
   invocations with `SYNTH_RUNS` set to parts of the list. Since then the window base is 15
   bits (`chbuf128`, `delaygen128`), the masked count 23 bits (`bfsum128`), the self-test
-  bank has an aperture (`apod128`, `control128`), the alignment RAM takes 64-row macros
+  bank has an aperture (`apod128`), the alignment RAM takes 64-row macros
   (`backend128`), and these rows were not taken again. The 128-channel timing figures are
   unit runs, and the whole-block figure is `top16`.
-- `top128` is the whole 128-channel block, synthesized with the hierarchy kept in 38
-  minutes and 1.9 GB. Its timing was not taken (see the known issues). The largest units
-  in it are the beam sum (1.60 million cells, 18.4 mm^2), the delay generator (1.12
-  million, 14.1 mm^2), the aperture unit (0.59 million, 8.0 mm^2) and the channel buffer
-  (0.28 million, 13.0 mm^2 with its 32 macros).
+- `top128` is the whole 128-channel block, synthesized with the hierarchy kept in 10.9
+  minutes and 1.4 GB on `9a576a6`, whose synthesized RTL this revision keeps (the RTL
+  commits after it change only checks inside `ifndef SYNTHESIS`). Its timing was not
+  taken (see the known issues). The largest units in it are the beam sum (18.4 mm^2), the
+  delay generator (14.6 mm^2), the channel buffer (12.8 mm^2 with its 32 macros) and the
+  aperture unit (8.0 mm^2).
 - `delaygen128` is timed without the fanout repair, which takes over an hour on this
   unit (`make synth` passes `norepair` for it). The group copies of the step terms, the
   load enable, the window-base terms and the initializer's write close it (an earlier run
@@ -538,27 +542,26 @@ python3 syn/pnr/report.py --readme README.md build/pnr packer cascade control16
 ```
 
 `make gate` checks two synthesized netlists in Icarus from unknown state, with the PDK
-cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on RTL
-`381a76d` in 42 minutes, held to 7 GiB of address space:
+cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on `7b8c0e8`,
+whose RTL this revision keeps, in 20 minutes, held to 8 GiB by its own memory control group:
 
 | Check | Netlist | Result | Wall time | Peak memory |
 |---|---|---|---|---|
-| Control block, 8 cycles of reset with every input idle, then every output port known in each of 1,000 cycles, with `post_en_i` high and low | `lbf_control` at 16 channels, 49,022 cells | passed, all 24 ports known in every cycle | 40 s synthesis, 12 s model build, 20 s per run | 0.6 GB |
-| Power-on self-test (`top_selftest_post_8`'s script and check), with the block's eight control outputs known in every cycle after reset | `lbf_top` at 8 channels, the smallest size the RTL builds, 686,665 cells | passed in 3,109 cycles, status `DONE` and `PASS`, signature `28515b23` (the model's 8-channel signature), no packet | 492 s synthesis, 86 s model build, 1,802 s run | 6.4 GB |
+| Control block, 8 cycles of reset with every input idle, then every output port known in each of 1,000 cycles, with `post_en_i` high and low | `lbf_control` at 16 channels, 50,427 cells | passed, all 24 ports known in every cycle | 23 s synthesis, 6 s model build, 7 s per run | 0.6 GB |
+| Power-on self-test (`top_selftest_post_8`'s script and check), with the block's eight control outputs known in every cycle after reset | `lbf_top` at 8 channels, the smallest size the RTL builds, 687,143 cells | passed in 3,109 cycles, status `DONE` and `PASS`, signature `28515b23` (the model's 8-channel signature), no packet | 343 s synthesis, 46 s model build, 714 s run | 6.3 GB |
 
 ## Known issues
 
 - Timing at 128 channels comes from unit runs of `make synth`, and the whole-block figure
-  from `top16`. Every unit run meets 64 MHz at the slow corner on `7d3d931`, and `top16` on
-  `6d0b789`.
-  The 128-channel block (`top128`, on `2b77bd8`, before the register copies that close
-  the unit runs) is synthesized only, not timed: OpenSTA needs more than 8 GB for its four
-  million cells and had not finished its setup search after 17 minutes, so it was stopped
-  to keep memory for the unit runs. The `delaygen128` figure is without the fanout repair,
-  which takes over an hour on that unit. Hold is negative before the clock tree at SRAM
-  macro inputs (-0.58 ns in `chbuf128`, -0.68 ns in `backend128`, -0.80 ns in `top16`);
-  the layout flow repairs hold, and that repair is shown only where a layout run reached
-  it.
+  from `top16`. Every unit run meets 64 MHz at the slow corner on `7d3d931` (`control128`
+  on `7b8c0e8`), and `top16` meets it on `7b8c0e8`. The 128-channel block (`top128`, on
+  `9a576a6`) is synthesized only, not timed, a miss after two attempts: OpenSTA needs more
+  than 10 GB for its four million cells. The first attempt held more than 8 GB and was
+  stopped after 17 minutes, and the second was stopped by its 10 GiB limit after 194
+  seconds. The `delaygen128` figure is without the fanout repair, which takes over an
+  hour on that unit. Hold is negative before the clock tree at SRAM macro inputs (-0.58
+  ns in `chbuf128`, -0.68 ns in `backend128`, -0.80 ns in `top16`); the layout flow
+  repairs hold, and that repair is shown only where a layout run reached it.
 - CI time on two cores: `.ci/run` used 76.9 CPU minutes on `31e1bc6` (164.5 on
   `a06d864`, with more layout threads beside it), so on a two-core machine it needs about
   40 to 82 minutes, within CI's 120-minute limit. It has not been run on two cores.
@@ -651,7 +654,14 @@ cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on RT
   with a sink window of exactly one cycle, but `packer_overrun` reaches the same point,
   so the point does not depend on that window alone.
 - `LBF_ASSERT_KNOWN` checks cannot fire in the Verilator tests, which are two-state; they
-  work only in a four-state simulator.
+  work only in a four-state simulator. By a reading of the RTL, not by a run, three known
+  checks would fire there on values that no cycle has computed: `a_write_known` of the
+  FFT delay-line RAMs, which are written in every cycle from the first, `a_wdata_known`
+  of the channel buffer's RAMs on staging samples not yet filled, and `a_response_known`
+  of `lbf_top` on a read of a shadow row never written.
+- The clamp of each beam-sum tree cannot be reached at the current widths: 128 terms of
+  20 bits, rounded and shifted right by 3, always fit the 24-bit sum. Its comparators are
+  dead logic and `a_no_clamp` cannot fail.
 - Formal: the framer's input-side proof holds the other descriptor slots invalid, so it
   does not cover another line's block reads picking up a marked sample. The cascade proof
   covers the FIFO contract only; tag matching and the fixed latency are covered by the
