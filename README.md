@@ -141,11 +141,11 @@ each copy and require its self-test to report fail.
 
 Every figure below was measured by `make test` (the test named in the last column) at
 the stated size, unless another target is named. The `make test`, `make coverage` and
-`make mutants` figures come from the `.ci/run` of `31e1bc6` on a clean clone (145 tests
-passed, 12.4 minutes on 8 cores), whose RTL and tests this revision keeps. The `make regress` figures come from one run of its 24 extra tests (the list of
-`dv/regress.txt`, with `dg_corner16`) on `b09071d` (24 passed, 6.2 minutes at three
-jobs, beside layout runs), whose RTL differs from this revision's only in how the
-initializer sequences its direction check (`31e1bc6`).
+`make mutants` figures come from the `.ci/run` of `ccd416e` on a clean clone (152 tests
+passed, 14.5 minutes on 8 cores), whose RTL and tests this revision keeps. The `make regress` figures come from one run of its 24 extra tests (the list of
+`dv/regress.txt`, with `dg_corner16`) in the same clone of `ccd416e` (24 passed, 2.4
+minutes at five jobs, with the models of the CI run already built, beside a layout
+run).
 
 Some figures below, and in `doc/layout.rst`, name revisions that are not in this history
 (`3a2d7c5`, `44c1535`, `5ec204f` and others). They were taken on working trees whose
@@ -155,7 +155,7 @@ such a hash names the tree a figure was taken on, not a commit that can be check
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | Throughput | 8,192-sample lines at a PRI of 8,704, sink stalling 40% at decimation 2, nothing dropped or duplicated | 4 of 4 back-to-back lines complete and bit-exact, 16,384 of 16,384 I/Q samples, 512 taps, 128 channels, sink ready low in 39.9% of cycles | `top_throughput_128` |
-| Delay accuracy | every applied delay within 1/32 + 1/512 = 0.0332 sample of the geometric delay | worst 0.0314 sample (16.09/512) over linear, steered to +-45 degrees, phased, convex and a 45-degree frame at 128 channels, and a line at the extreme position codes steered to -43.6 degrees with `START_DEPTH` 4095 at 16 channels, full 8,192-sample lines, against the angle of the s1.30 codes (revision `1c535d3`) | `fe_delay_linear128`, `top_probe_delay` (`make test`), `fe_delay_phased128`, `fe_delay_convex128`, `fe_frame45_128` (`make regress`) |
+| Delay accuracy | every applied delay within 1/32 + 1/512 = 0.0332 sample of the geometric delay | worst 0.0314 sample (16.09/512) over linear, steered to +-45 degrees, phased, convex and a 45-degree frame at 128 channels, and a line at the extreme position codes steered to -43.6 degrees with `START_DEPTH` 4095 at 16 channels, full 8,192-sample lines, against the angle of the s1.30 codes (revision `ccd416e`) | `fe_delay_linear128`, `top_probe_delay` (`make test`), `fe_delay_phased128`, `fe_delay_convex128`, `fe_frame45_128` (`make regress`) |
 | Numerical accuracy | 512-tap chirp matched filter, error power 66 dB below the peak of a full-scale echo | 16-bit I/Q against the double-precision chain from the captured beam sums: 90.6, 90.8 and 91.5 dB at decimation 2, 4 and 8 (16 channels), 89.9 dB at decimation 2 (128 channels, `make regress`). Back-end RTL at full-scale beam sums: 94.6, 93.3 and 94.0 dB | `top_accuracy_dec2`, `_dec4`, `_dec8`, `top_accuracy_128`, `ddc_accuracy` |
 | Reconfiguration latency | a full-bank commit takes effect by the second line boundary | second boundary at PRI_MIN with the request right after a swap (16 channels, and a full bank of the largest image at 128 channels), first boundary at the target PRI (128 channels) | `top_commit_after_swap`, `top_commit_full_128`, `top_commit_target_128`, `control_latency` |
 
@@ -214,7 +214,7 @@ Other results:
   and its trailer carries that count. `MASKED_TAPS` reads 258,327 after it and 287,278
   after a second line at -45 degrees, and a write clears it (`top_masked_45`). The packer
   carries counts up to 4,194,304, the largest line's (`packer_overrun`). At 128 channels
-  the two lines of the 45-degree frame mask 1,397,025 and 2,097,242 channel-beam samples,
+  the two lines of the 45-degree frame mask 1,234,316 and 1,824,731 channel-beam samples,
   exactly as the model counts them (`fe_frame45_128`, `make regress`).
 - Resets: an APB read and write, a fire and a line in the first cycles after a reset, a
   reset in mid-line with the sink stalled, and a write offered during reset, which is not
@@ -266,8 +266,8 @@ Other results:
 | `cascade_fifo.sby` | the partner FIFO keeps its words in order, each once (4 x 8 and 64 x 112 bits) | 8 | 1 s, 2 s | p6, read-ahead ignores a pop | 3 |
 | `cascade.sby` | the cascade uses its FIFO within the FIFO's contract | 4 | 1 s | p7, pop while empty | 1 |
 
-- `make coverage` with 126 of the 145 passing tests merged (the models at other sizes than
-  16 channels and the self-test bug copies have no counters): lines 1,300 of 1,310 (99.2%)
+- `make coverage` with 129 of the 152 passing tests merged (the models at other sizes than
+  16 channels and the self-test bug copies have no counters): lines 1,311 of 1,321 (99.2%)
   and branches 1,863 of 1,893 (98.4%) of the block, and every cover property and covergroup bin hit
   (`dv/coverage/README.rst`, report in `build/coverage/report.txt`). Both commit bins are
   hit by `top_commit_boundary` on purpose, one commit timed in a line's last input block
@@ -286,10 +286,10 @@ Other results:
 | spectral filter | 57 / 59 (96.6%) | 49 / 53 (92.5%) |
 | back end | 154 / 157 (98.1%) | 205 / 207 (99.0%) |
 | packer | 63 / 64 (98.4%) | 116 / 125 (92.8%) |
-| control | 268 / 269 (99.6%) | 386 / 390 (99.0%) |
+| control | 271 / 272 (99.6%) | 386 / 390 (99.0%) |
 | self-test | 18 / 18 (100.0%) | 46 / 46 (100.0%) |
-| top | 7 / 7 (100.0%) | 23 / 23 (100.0%) |
-| block | 1,300 / 1,310 (99.2%) | 1,863 / 1,893 (98.4%) |
+| top | 15 / 15 (100.0%) | 23 / 23 (100.0%) |
+| block | 1,311 / 1,321 (99.2%) | 1,863 / 1,893 (98.4%) |
 
   The cover points and their hit counts are listed in `build/coverage/report.txt`: 16
   `LBF_COVER` properties of the RTL and the bins of the two covergroups of
@@ -297,8 +297,9 @@ Other results:
   dropping from 4 to 1, a beam masked at plus and minus 45 degrees, an overrun, a late
   cascade partner, decimation 2/4/8 crossed with 1 to 4 partitions, a commit abort, a CRC
   failure, a freeze with lines in flight, a self-test fire and a self-test during
-  traffic). Every one was hit in that run. Three bins were hit once each: the two commit
-  bins and the CRC failure.
+  traffic). Every one was hit in that run. Six bins were hit once each: the two commit
+  bins, the CRC failure, and decimation 2 with three partitions and decimation 8 with two
+  and three.
 - The aperture lookup costs 79,952 generic cells at 128 channels (Yosys `synth -noabc`,
   `syn/apod_cells.ys`, on `7892676`, before the register copies of this revision).
 - `make mutants` draws at least six one-line faults per module file with a recorded seed
@@ -308,8 +309,8 @@ Other results:
   (`dv/mutants/returned.tsv`), and a refresh stops on a row whose line it cannot follow
   instead of retiring it. The rows on the FFT's delay lines and the delay generator's
   base followed their jobs to the RAM lines and the live-beam base (seeds 1401 and 1402,
-  which drew M427 and M428 on the new row counter), and every proof was recorded again on
-  this RTL. The table below is the `make mutants` of the `.ci/run` of `31e1bc6` on a clean
+  which drew M427 and M428 on the new row counter), and every proof is recorded on this
+  RTL. The table below is the `make mutants` of the `.ci/run` of `ccd416e` on a clean
   clone, 349 rows. Not built counts the retired rows that do not build. Two are waived
   (M25, and M23, whose start-root bit no unit direction sets, in
   `dv/mutants/waived.txt`), and M267 survives as a listed known issue
@@ -373,14 +374,13 @@ Other results:
 | `lbf_top` | 4 | 0 | 0 | 0 | 1 | 0 |
 | all | 291 | 55 | 2 | 1 | 64 | 0 |
 
-- CI time: the `.ci/run` of `31e1bc6` on a clean clone with an empty HOME passed in 12.4
-  minutes on this 8-core machine, held to 14 GiB, and used 76.9 CPU minutes. Lint,
-  elaboration and formal took 3.5 minutes, `make test` 7.5 minutes at five jobs (35.8 CPU
-  minutes, 26.4 of them model builds) and `make coverage` 2 seconds after it, and `make
-  mutants` 12.4 minutes at three jobs (schema builds 10.5, schema runs 10.8 and plain
-  reruns 16.3 CPU minutes). Two earlier runs were cut short by their memory groups, which
-  killed two compilers at 6 GiB and the 128-channel Yosys elaboration at 8 GiB, and their
-  figures are not used. `b09071d` passed in 16.5 minutes beside three layout runs.
+- CI time: the `.ci/run` of `ccd416e` on a clean clone with an empty HOME passed in 14.5
+  minutes on this 8-core machine, held to 12 GiB beside a layout run on three threads,
+  and used 91.1 CPU minutes. Lint, elaboration and formal took 7.3 minutes, `make test`
+  9.9 minutes at five jobs (43.6 CPU minutes, 32.5 of them model builds) and `make
+  coverage` 2 seconds after it, and `make mutants` 14.5 minutes at three jobs (schema
+  builds 12.5, schema runs 11.9 and plain reruns 18.4 CPU minutes). A run held to 8 GiB
+  has had its 128-channel Yosys elaboration killed by the limit.
 
 ### Synthesis
 
@@ -562,9 +562,9 @@ whose RTL this revision keeps, in 20 minutes, held to 8 GiB by its own memory co
   hour on that unit. Hold is negative before the clock tree at SRAM macro inputs (-0.58
   ns in `chbuf128`, -0.68 ns in `backend128`, -0.80 ns in `top16`); the layout flow
   repairs hold, and that repair is shown only where a layout run reached it.
-- CI time on two cores: `.ci/run` used 76.9 CPU minutes on `31e1bc6` (164.5 on
+- CI time on two cores: `.ci/run` used 91.1 CPU minutes on `ccd416e` (164.5 on
   `a06d864`, with more layout threads beside it), so on a two-core machine it needs about
-  40 to 82 minutes, within CI's 120-minute limit. It has not been run on two cores.
+  46 to 91 minutes, within CI's 120-minute limit. It has not been run on two cores.
 - Layout. Of the runs of the list, the packer, the framer, the cascade and the channel
   buffer at 16 channels meet the release criteria of `make pnr`. The control block at 16 channels stopped twice in global
   route (the first stopped by hand, the second with overflow). With the new frame floorplan it was taken only to global placement
