@@ -410,6 +410,16 @@ full run through global routing. A variant that also kept the pins off the top a
 edges beside the rows placed worse and left 13,569 after 10 iterations, so it was not
 kept.
 
+The full run with the frame (RTL and flow of ``9a576a6``, 3 threads, die 1,975 x 4,434 um)
+bears this out. It placed, built the clock tree and reached global routing, where the
+overflow summed over the congestion reports stayed between 12,394 and 17,663 through 30
+extra iterations and two more rounds, each begun with the wiring rule of one more clock
+net dropped. Almost every net named in those reports belongs to the configuration bank
+or to its table outputs (``gain_o``, ``apod_o``, ``elem_o``). The run was stopped by hand
+116 minutes after its start. Its placement estimates are in the README's table. This
+overflow is summed from the congestion reports, not the placer's or router's own total,
+so it is not comparable with the figures of the table above.
+
 Gate-level checks
 -----------------
 

@@ -470,7 +470,7 @@ packer meets every criterion of the release: every net routed, no router violati
 negative slack at either corner. So does the cascade on the flow of `ab3146a`, whose
 repair after the clock tree aims 0.5 ns higher at the macros: on the flow before that
 change it had missed hold by 28 ps at the data inputs of a partner-FIFO macro. The
-control block did not finish (below). The framer's
+control block did not get through global route (below). The framer's
 run on `381a76d` routed cleanly but missed hold at its SRAM data and address pins (-0.143
 ns slow, -0.083 ns fast), so the repair after the clock tree now aims 0.5 ns higher at the
 macros. With that margin (flow of `35f787c`) the framer meets every criterion. On the
@@ -495,6 +495,7 @@ beam sum at 8 channels have not been run on this flow. The earlier runs are list
 | `specfilt` | `lbf_specfilt` | default | 98794 | 1.690 | 29.5 | 8 | 3.975 / 0.000 | 0.352 / 0.000 | 8.039 / 0.000 | 0.201 / 0.000 | not routed | not routed | global route (stopped in 5_2_route, exit 2) | placement | 200 | `381a76d` |
 | `ddc` | `lbf_ddc` | default | 144848 | 2.405 | 46.8 | 3 | 0.045 / 0.000 | -0.039 / -0.071 | 5.868 / 0.000 | 0.015 / 0.000 | not routed | not routed | global route (stopped in 5_2_route, exit 143) | placement | 200 | `381a76d` |
 | `chbuf16` | `lbf_chbuf` | 16 | 63633 | 1.917 | 60.7 | 4 | 2.469 / 0.000 | 0.401 / 0.000 | 7.320 / 0.000 | 0.161 / 0.000 | 0 | 0 | finish | spef | 201 | `381a76d` |
+| `control16` | `lbf_control` | 16 | 84294 | 4.047 | 48.0 | 20 | 0.079 / 0.000 | 0.478 / 0.000 | 3.945 / 0.000 | 0.163 / 0.000 | not routed | not routed | clock tree (stopped in 5_1_grt, exit 2) | placement | 117 | `9a576a6` |
 
 <!-- pnr table end -->
 
@@ -506,22 +507,18 @@ follows it, so hold after routing rests on the repair after the clock tree, with
 has changed since these runs (see the synthesis table), and neither has been laid out on
 it.
 
-The control block (`control16`, `lbf_control` at 16 channels, RTL `381a76d` with the reset
-of its table registers, flow of `c8f9b65`) had 83,754 cells and 20 macros after the clock
-tree, with 9,728 hold buffers, at 55.9% utilization. Its placement estimates there were
-+0.201 ns setup and +0.210 ns hold at the slow corner and +4.381 ns setup and +0.199 ns
-hold at the fast one (read by `syn/pnr/report.py` from a copy of the run at that stage).
-Its global route had not removed the routing overflow after 30 extra iterations, and had
-started a second round of them with the clock net's wiring rule dropped, 130 minutes into
-the run, when this revision was written. The run did not reach detailed routing. The
-block's 8,300 port bits and 20 macros on a 1,775 x 4,188 um die are the likely cause.
-`syn/pnr/floorplan.py` now puts a frame of cells at least 100 um deep around the macro
-rows and spreads the pins over all four edges on two layers each, when the die edge
-beside the cells cannot hold the ports at two tracks apart. The frame was tried on the
-control block only to global placement, with a global route of that placement: the
-overflow after 10 extra iterations fell from 40,612 to 6,847, and 3,668 was left after 30,
-over the macro rows on about 470 nets that join two bands (`doc/layout.rst`). A full run
-with the frame has not been made.
+The control block (`control16`, its row above) ran in full on RTL `9a576a6`, whose
+synthesized logic this revision keeps, with the frame floorplan of `syn/pnr/floorplan.py`:
+a frame of cells 100 um deep around the macro rows and the pins spread over all four die
+edges on two layers each, on a 1,975 x 4,434 um die. It had 84,294 cells and 20 macros
+after the clock tree, at 48.0% utilization, with the placement estimates of the row. Its
+global route did not remove the routing overflow. The overflow of the congestion reports
+stayed between 12,394 and 17,663 through 30 extra iterations and two more rounds of them,
+each begun with the wiring rule of one more clock net dropped, and the run was stopped by
+hand 116 minutes after its start, in global route. The overflow is on the nets of the
+configuration bank and of its table outputs (`gain_o`, `apod_o`, `elem_o`), so the 8,620
+port bits of the block's unit run, which the whole block connects inside, are the likely
+cause.
 
 `make pnr UNIT=control16` runs one run of the list (`PNR_RUNS` in the Makefile), and a
 name that is not in it fails. Without `UNIT`, `make pnr` runs the whole list, two flows at
@@ -566,10 +563,11 @@ whose RTL this revision keeps, in 20 minutes, held to 8 GiB by its own memory co
   `a06d864`, with more layout threads beside it), so on a two-core machine it needs about
   46 to 91 minutes, within CI's 120-minute limit. It has not been run on two cores.
 - Layout. Of the runs of the list, the packer, the framer, the cascade and the channel
-  buffer at 16 channels meet the release criteria of `make pnr`. The control block at 16 channels stopped twice in global
-  route (the first stopped by hand, the second with overflow). With the new frame floorplan it was taken only to global placement
-  and a global route of that placement, which left an overflow of 3,668 after 30 extra
-  iterations over the macro rows: a miss, with that figure, at global route. The FFT and
+  buffer at 16 channels meet the release criteria of `make pnr`. The control block at 16
+  channels did not get through global route in three runs, the last in full with the
+  frame floorplan on RTL `9a576a6`, where the congestion reports' overflow stayed between
+  12,394 and 17,663 over three rounds of extra iterations: a miss at global route, with
+  the placement estimates of its row as its best figures. The FFT and
   the decimator stopped in detailed routing at 4 GiB memory caps and the spectral filter
   was stopped by hand there, each on RTL `381a76d`. The decimator and the spectral filter
   were stopped by hand in detailed routing again after 200 minutes, so neither has
