@@ -409,11 +409,11 @@ Notes on the rows:
 
 - `top16` and `control128` were taken on `7b8c0e8`, whose RTL this revision keeps.
   `top16` is the whole 16-channel block with no failing setup path. Its worst path runs
-  from the APB address to a flop of the register block, and its worst flop-to-flop
-  path from the channel-buffer window through the tap select of a beam-sum lane, so the
-  delay-generator initializer's product meets the clock in the block too. The run took 4.7 minutes in Yosys, 2.0 in the fanout repair
-  (3.6 GB) and 1.0 in OpenSTA. Its 74 macros include the 16 two-port macros of the FFTs'
-  shuffle lines.
+  from the APB address to a flop of the register block, and its worst flop-to-flop path
+  from the channel-buffer window through the tap select of a beam-sum lane, so the
+  delay-generator initializer's product meets the clock in the block too. The run took
+  4.7 minutes in Yosys, 2.0 in the fanout repair (3.6 GB) and 1.0 in OpenSTA. Its 74
+  macros include the 16 two-port macros of the FFTs' shuffle lines.
 - The other rows of `make synth`'s list were taken on `7d3d931`, in three `make synth`
   invocations with `SYNTH_RUNS` set to parts of the list. Since then the window base is 15
   bits (`chbuf128`, `delaygen128`), the masked count 23 bits (`bfsum128`), the self-test
@@ -589,6 +589,10 @@ whose RTL this revision keeps, in 20 minutes, held to 8 GiB by its own memory co
   run on this RTL. The mutant M267 (the write row of a RAM line reset to all ones)
   survives: it changes only the words read from unwritten rows in the first cycles after
   reset, and no proof of that is recorded (`dv/mutants/survivors.txt`).
+- At 8 channels, the size of the gate-level self-test, slang warns that the group decode
+  of the delay generator's initializer write (`init_index_next >> GROUP_PATH_W`) shifts a
+  4-bit index by its whole width. The result is 0, the only group at that size, so the
+  write is right, but `make lint` covers only the 128- and 16-channel builds.
 - `lbf_selftest` indexes the per-size signature table with its own `NUM_CHANNELS` and does
   not check the size itself. Only the size check of `lbf_top` keeps an illegal size from
   indexing past the table.
