@@ -123,20 +123,10 @@ module lbf_sram_1p #(
   // The wrapper has no reset, so these hold in every cycle from the second clock edge on. In
   // simulation a block reset that starts low has no falling edge and reaches the flops that
   // drive the ports only at the first edge.
-`ifndef SYNTHESIS
-  logic clocked_q;  // simulation only
-
-  initial begin
-    clocked_q = 1'b0;
-    @(posedge clk_i);
-    clocked_q <= 1'b1;
-  end
-`endif
-
-  `LBF_ASSERT(a_req_known, clocked_q |-> !$isunknown(req_i), clk_i, 1'b1)
-  `LBF_ASSERT(a_we_known, clocked_q && req_i |-> !$isunknown(we_i), clk_i, 1'b1)
-  `LBF_ASSERT(a_addr_known, clocked_q && req_i |-> !$isunknown(addr_i), clk_i, 1'b1)
-  `LBF_ASSERT(a_wdata_known, clocked_q && req_i && we_i |-> !$isunknown(wdata_i), clk_i, 1'b1)
+  `LBF_ASSERT(a_req_known, ##1 !$isunknown(req_i), clk_i, 1'b1)
+  `LBF_ASSERT(a_we_known, ##1 req_i |-> !$isunknown(we_i), clk_i, 1'b1)
+  `LBF_ASSERT(a_addr_known, ##1 req_i |-> !$isunknown(addr_i), clk_i, 1'b1)
+  `LBF_ASSERT(a_wdata_known, ##1 req_i && we_i |-> !$isunknown(wdata_i), clk_i, 1'b1)
 
 endmodule
 

@@ -158,21 +158,11 @@ module lbf_sram_2p #(
   // simulation a block reset that starts low has no falling edge and reaches the flops that
   // drive the ports only at the first edge. A read and a write of one row in the same cycle
   // is undefined on the macros, while the behavioral array returns old data.
-`ifndef SYNTHESIS
-  logic clocked_q;  // simulation only
-
-  initial begin
-    clocked_q = 1'b0;
-    @(posedge clk_i);
-    clocked_q <= 1'b1;
-  end
-`endif
-
-  `LBF_ASSERT(a_no_same_row, clocked_q && we_i && re_i |-> waddr_i != raddr_i, clk_i, 1'b1)
-  `LBF_ASSERT(a_we_known, clocked_q |-> !$isunknown(we_i), clk_i, 1'b1)
-  `LBF_ASSERT(a_re_known, clocked_q |-> !$isunknown(re_i), clk_i, 1'b1)
-  `LBF_ASSERT(a_write_known, clocked_q && we_i |-> !$isunknown({waddr_i, wdata_i}), clk_i, 1'b1)
-  `LBF_ASSERT(a_raddr_known, clocked_q && re_i |-> !$isunknown(raddr_i), clk_i, 1'b1)
+  `LBF_ASSERT(a_no_same_row, ##1 we_i && re_i |-> waddr_i != raddr_i, clk_i, 1'b1)
+  `LBF_ASSERT(a_we_known, ##1 !$isunknown(we_i), clk_i, 1'b1)
+  `LBF_ASSERT(a_re_known, ##1 !$isunknown(re_i), clk_i, 1'b1)
+  `LBF_ASSERT(a_write_known, ##1 we_i |-> !$isunknown({waddr_i, wdata_i}), clk_i, 1'b1)
+  `LBF_ASSERT(a_raddr_known, ##1 re_i |-> !$isunknown(raddr_i), clk_i, 1'b1)
 
 endmodule
 
