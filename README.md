@@ -407,7 +407,8 @@ been run in one piece.
 
 Notes on the rows:
 
-- `top16` and `control128` were taken on `7b8c0e8`, whose RTL this revision keeps.
+- `top16` and `control128` were taken on `7b8c0e8`, whose synthesized RTL this revision
+  keeps (the RTL commits after it change only assertions, which synthesis leaves out).
   `top16` is the whole 16-channel block with no failing setup path. Its worst path runs
   from the APB address to a flop of the register block, and its worst flop-to-flop path
   from the channel-buffer window through the tap select of a beam-sum lane, so the
@@ -422,7 +423,7 @@ Notes on the rows:
   unit runs, and the whole-block figure is `top16`.
 - `top128` is the whole 128-channel block, synthesized with the hierarchy kept in 10.9
   minutes and 1.4 GB on `9a576a6`, whose synthesized RTL this revision keeps (the RTL
-  commits after it change only checks inside `ifndef SYNTHESIS`). Its timing was not
+  commits after it change only assertions, which synthesis leaves out). Its timing was not
   taken (see the known issues). The largest units in it are the beam sum (18.4 mm^2), the
   delay generator (14.6 mm^2), the channel buffer (12.8 mm^2 with its 32 macros) and the
   aperture unit (8.0 mm^2).
@@ -540,7 +541,7 @@ python3 syn/pnr/report.py --readme README.md build/pnr packer cascade control16
 
 `make gate` checks two synthesized netlists in Icarus from unknown state, with the PDK
 cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on `7b8c0e8`,
-whose RTL this revision keeps, in 20 minutes, held to 8 GiB by its own memory control group:
+whose synthesized RTL this revision keeps, in 20 minutes, held to 8 GiB by its own memory control group:
 
 | Check | Netlist | Result | Wall time | Peak memory |
 |---|---|---|---|---|
