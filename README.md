@@ -141,11 +141,12 @@ each copy and require its self-test to report fail.
 
 Every figure below was measured by `make test` (the test named in the last column) at
 the stated size, unless another target is named. The `make test`, `make coverage` and
-`make mutants` figures come from the `.ci/run` of `ccd416e` on a clean clone (152 tests
-passed, 14.5 minutes on 8 cores), whose RTL and tests this revision keeps. The `make regress` figures come from one run of its 24 extra tests (the list of
-`dv/regress.txt`, with `dg_corner16`) in the same clone of `ccd416e` (24 passed, 2.4
-minutes at five jobs, with the models of the CI run already built, beside a layout
-run).
+`make mutants` figures come from the `.ci/run` of `05ae296` on a clean clone (152 tests
+passed, 13.2 minutes on 8 cores), whose RTL and tests this revision keeps. The `make
+regress` figures come from one run of its 24 extra tests (the list of `dv/regress.txt`,
+with `dg_corner16`) in a clone of `ccd416e` (24 passed, 2.4 minutes at five jobs, with the
+models of that revision's CI run already built, beside a layout run), whose RTL differs
+from this revision's only in the assertions of the RAM wrappers.
 
 Some figures below, and in `doc/layout.rst`, name revisions that are not in this history
 (`3a2d7c5`, `44c1535`, `5ec204f` and others). They were taken on working trees whose
@@ -155,7 +156,7 @@ such a hash names the tree a figure was taken on, not a commit that can be check
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | Throughput | 8,192-sample lines at a PRI of 8,704, sink stalling 40% at decimation 2, nothing dropped or duplicated | 4 of 4 back-to-back lines complete and bit-exact, 16,384 of 16,384 I/Q samples, 512 taps, 128 channels, sink ready low in 39.9% of cycles | `top_throughput_128` |
-| Delay accuracy | every applied delay within 1/32 + 1/512 = 0.0332 sample of the geometric delay | worst 0.0314 sample (16.09/512) over linear, steered to +-45 degrees, phased, convex and a 45-degree frame at 128 channels, and a line at the extreme position codes steered to -43.6 degrees with `START_DEPTH` 4095 at 16 channels, full 8,192-sample lines, against the angle of the s1.30 codes (revision `ccd416e`) | `fe_delay_linear128`, `top_probe_delay` (`make test`), `fe_delay_phased128`, `fe_delay_convex128`, `fe_frame45_128` (`make regress`) |
+| Delay accuracy | every applied delay within 1/32 + 1/512 = 0.0332 sample of the geometric delay | worst 0.0314 sample (16.09/512) over linear, steered to +-45 degrees, phased, convex and a 45-degree frame at 128 channels, and a line at the extreme position codes steered to -43.6 degrees with `START_DEPTH` 4095 at 16 channels, full 8,192-sample lines, against the angle of the s1.30 codes (`05ae296`, and `ccd416e` for the `make regress` tests) | `fe_delay_linear128`, `top_probe_delay` (`make test`), `fe_delay_phased128`, `fe_delay_convex128`, `fe_frame45_128` (`make regress`) |
 | Numerical accuracy | 512-tap chirp matched filter, error power 66 dB below the peak of a full-scale echo | 16-bit I/Q against the double-precision chain from the captured beam sums: 90.6, 90.8 and 91.5 dB at decimation 2, 4 and 8 (16 channels), 89.9 dB at decimation 2 (128 channels, `make regress`). Back-end RTL at full-scale beam sums: 94.6, 93.3 and 94.0 dB | `top_accuracy_dec2`, `_dec4`, `_dec8`, `top_accuracy_128`, `ddc_accuracy` |
 | Reconfiguration latency | a full-bank commit takes effect by the second line boundary | second boundary at PRI_MIN with the request right after a swap (16 channels, and a full bank of the largest image at 128 channels), first boundary at the target PRI (128 channels) | `top_commit_after_swap`, `top_commit_full_128`, `top_commit_target_128`, `control_latency` |
 
@@ -267,7 +268,7 @@ Other results:
 | `cascade.sby` | the cascade uses its FIFO within the FIFO's contract | 4 | 1 s | p7, pop while empty | 1 |
 
 - `make coverage` with 129 of the 152 passing tests merged (the models at other sizes than
-  16 channels and the self-test bug copies have no counters): lines 1,311 of 1,321 (99.2%)
+  16 channels and the self-test bug copies have no counters): lines 1,303 of 1,313 (99.2%)
   and branches 1,863 of 1,893 (98.4%) of the block, and every cover property and covergroup bin hit
   (`dv/coverage/README.rst`, report in `build/coverage/report.txt`). Both commit bins are
   hit by `top_commit_boundary` on purpose, one commit timed in a line's last input block
@@ -288,8 +289,8 @@ Other results:
 | packer | 63 / 64 (98.4%) | 116 / 125 (92.8%) |
 | control | 271 / 272 (99.6%) | 386 / 390 (99.0%) |
 | self-test | 18 / 18 (100.0%) | 46 / 46 (100.0%) |
-| top | 15 / 15 (100.0%) | 23 / 23 (100.0%) |
-| block | 1,311 / 1,321 (99.2%) | 1,863 / 1,893 (98.4%) |
+| top | 7 / 7 (100.0%) | 23 / 23 (100.0%) |
+| block | 1,303 / 1,313 (99.2%) | 1,863 / 1,893 (98.4%) |
 
   The cover points and their hit counts are listed in `build/coverage/report.txt`: 16
   `LBF_COVER` properties of the RTL and the bins of the two covergroups of
@@ -310,7 +311,7 @@ Other results:
   instead of retiring it. The rows on the FFT's delay lines and the delay generator's
   base followed their jobs to the RAM lines and the live-beam base (seeds 1401 and 1402,
   which drew M427 and M428 on the new row counter), and every proof is recorded on this
-  RTL. The table below is the `make mutants` of the `.ci/run` of `ccd416e` on a clean
+  RTL. The table below is the `make mutants` of the `.ci/run` of `05ae296` on a clean
   clone, 349 rows. Not built counts the retired rows that do not build. Two are waived
   (M25, and M23, whose start-root bit no unit direction sets, in
   `dv/mutants/waived.txt`), and M267 survives as a listed known issue
@@ -374,12 +375,12 @@ Other results:
 | `lbf_top` | 4 | 0 | 0 | 0 | 1 | 0 |
 | all | 291 | 55 | 2 | 1 | 64 | 0 |
 
-- CI time: the `.ci/run` of `ccd416e` on a clean clone with an empty HOME passed in 14.5
-  minutes on this 8-core machine, held to 12 GiB beside a layout run on three threads,
-  and used 91.1 CPU minutes. Lint, elaboration and formal took 7.3 minutes, `make test`
-  9.9 minutes at five jobs (43.6 CPU minutes, 32.5 of them model builds) and `make
-  coverage` 2 seconds after it, and `make mutants` 14.5 minutes at three jobs (schema
-  builds 12.5, schema runs 11.9 and plain reruns 18.4 CPU minutes). A run held to 8 GiB
+- CI time: the `.ci/run` of `05ae296` on a clean clone with an empty HOME passed in 13.2
+  minutes on this 8-core machine, held to 14 GiB, and used 86.8 CPU minutes. Lint,
+  elaboration and formal took 4.0 minutes, `make test` 8.8 minutes at five jobs (41.2 CPU
+  minutes, 30.7 of them model builds) and `make coverage` 3 seconds after it, and `make
+  mutants` 13.2 minutes at three jobs (schema builds 11.7, schema runs 11.4 and plain
+  reruns 18.5 CPU minutes). A run held to 8 GiB
   has had its 128-channel Yosys elaboration killed by the limit.
 
 ### Synthesis
@@ -560,9 +561,9 @@ whose synthesized RTL this revision keeps, in 20 minutes, held to 8 GiB by its o
   hour on that unit. Hold is negative before the clock tree at SRAM macro inputs (-0.58
   ns in `chbuf128`, -0.68 ns in `backend128`, -0.80 ns in `top16`); the layout flow
   repairs hold, and that repair is shown only where a layout run reached it.
-- CI time on two cores: `.ci/run` used 91.1 CPU minutes on `ccd416e` (164.5 on
+- CI time on two cores: `.ci/run` used 86.8 CPU minutes on `05ae296` (164.5 on
   `a06d864`, with more layout threads beside it), so on a two-core machine it needs about
-  46 to 91 minutes, within CI's 120-minute limit. It has not been run on two cores.
+  44 to 87 minutes, within CI's 120-minute limit. It has not been run on two cores.
 - Layout. Of the runs of the list, the packer, the framer, the cascade and the channel
   buffer at 16 channels meet the release criteria of `make pnr`. The control block at 16
   channels did not get through global route in three runs, the last in full with the
