@@ -160,6 +160,6 @@ module lbf_packer_fifo
     end
   end
 `endif
-  `LBF_ASSERT_KNOWN(a_tdata_known, m_axis_tvalid_o ? {m_axis_tdata_o, m_axis_tlast_o} : '0)
+  `LBF_ASSERT_KNOWN_IF(a_tdata_known, m_axis_tvalid_o, {m_axis_tdata_o, m_axis_tlast_o})
 
 endmodule

@@ -123,10 +123,10 @@ module lbf_sram_1p #(
   // The wrapper has no reset, so these hold in every cycle from the second clock edge on. In
   // simulation a block reset that starts low has no falling edge and reaches the flops that
   // drive the ports only at the first edge.
-  `LBF_ASSERT(a_req_known, ##1 !$isunknown(req_i), clk_i, 1'b1)
-  `LBF_ASSERT(a_we_known, ##1 req_i |-> !$isunknown(we_i), clk_i, 1'b1)
-  `LBF_ASSERT(a_addr_known, ##1 req_i |-> !$isunknown(addr_i), clk_i, 1'b1)
-  `LBF_ASSERT(a_wdata_known, ##1 req_i && we_i |-> !$isunknown(wdata_i), clk_i, 1'b1)
+  `LBF_ASSERT_KNOWN(a_req_known, req_i, clk_i, 1'b1)
+  `LBF_ASSERT_KNOWN_IF(a_we_known, req_i, we_i, clk_i, 1'b1)
+  `LBF_ASSERT_KNOWN_IF(a_addr_known, req_i, addr_i, clk_i, 1'b1)
+  `LBF_ASSERT_KNOWN_IF(a_wdata_known, req_i && we_i, wdata_i, clk_i, 1'b1)
 
 endmodule
 

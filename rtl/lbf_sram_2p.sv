@@ -159,10 +159,10 @@ module lbf_sram_2p #(
   // drive the ports only at the first edge. A read and a write of one row in the same cycle
   // is undefined on the macros, while the behavioral array returns old data.
   `LBF_ASSERT(a_no_same_row, ##1 we_i && re_i |-> waddr_i != raddr_i, clk_i, 1'b1)
-  `LBF_ASSERT(a_we_known, ##1 !$isunknown(we_i), clk_i, 1'b1)
-  `LBF_ASSERT(a_re_known, ##1 !$isunknown(re_i), clk_i, 1'b1)
-  `LBF_ASSERT(a_write_known, ##1 we_i |-> !$isunknown({waddr_i, wdata_i}), clk_i, 1'b1)
-  `LBF_ASSERT(a_raddr_known, ##1 re_i |-> !$isunknown(raddr_i), clk_i, 1'b1)
+  `LBF_ASSERT_KNOWN(a_we_known, we_i, clk_i, 1'b1)
+  `LBF_ASSERT_KNOWN(a_re_known, re_i, clk_i, 1'b1)
+  `LBF_ASSERT_KNOWN_IF(a_write_known, we_i, {waddr_i, wdata_i}, clk_i, 1'b1)
+  `LBF_ASSERT_KNOWN_IF(a_raddr_known, re_i, raddr_i, clk_i, 1'b1)
 
 endmodule
 

@@ -502,11 +502,11 @@ module lbf_top
   // ASSERTIONS
   // Known outputs
   `LBF_ASSERT_KNOWN(a_pready_known, pready_o, clk_i, rst_n)
-  `LBF_ASSERT(a_response_known, psel_i && penable_i && pready_o |-> !$isunknown(
-              {prdata_o, pslverr_o}), clk_i, rst_n)
+  `LBF_ASSERT_KNOWN_IF(a_response_known, psel_i && penable_i && pready_o, {prdata_o, pslverr_o},
+                       clk_i, rst_n)
   `LBF_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_n)
   `LBF_ASSERT_KNOWN(a_cas_valid_known, cas_valid_o, clk_i, rst_n)
-  `LBF_ASSERT(a_tuser_known, m_axis_tvalid_o |-> !$isunknown(m_axis_tuser_o), clk_i, rst_n)
+  `LBF_ASSERT_KNOWN_IF(a_tuser_known, m_axis_tvalid_o, m_axis_tuser_o, clk_i, rst_n)
 
   // Period-rate streams, valid in the tick cycle and data held for the period
   `LBF_ASSERT(a_sample_in_tick, sample_valid |-> tb.tick, clk_i, rst_n)
