@@ -464,7 +464,8 @@ success on a full disk), and when a run ends without its pass line.
 * The self-test check runs the power-on test ``top_selftest_post_8`` on the ``top8``
   netlist, also from unknown state. ``dv/top/selftest.py prep`` writes the script and the
   expected result from the reference model as for the RTL test, and
-  ``syn/pnr/gate_selftest_tb.sv`` plays the script in ``build/gate/top_selftest_post_8``.
+  the netlist testbench ``dv/tb/lbf_netlist_tb.sv`` plays the script in
+  ``build/gate/top_selftest_post_8``.
   ``dv/top/selftest.py check`` then reads the run's packet and fire logs there, as it does
   for the RTL test. The run stops with an error after 12,000 cycles (``GATE_MAX_CYCLES``),
   about four times the length of the test. In every cycle after reset the testbench also
@@ -473,14 +474,13 @@ success on a full disk), and when a run ends without its pass line.
   reports whether ``prdata_o``, ``m_axis_tdata_o``, ``cas_tag_o`` and ``cas_sum_o`` carried
   unknown bits, without failing on them.
 
-The self-test testbench is a reduced version of the RTL testbench, because Icarus does not
+The netlist testbench is a reduced version of the RTL testbench, because Icarus does not
 read the RTL testbench (associative arrays keyed by ``longint``, functions of
-``lbf_pkg``). It drives every lane with the idle code ``0x800`` and a strobe in every other
-cycle, keeps the transmit and cascade inputs low, and has the RTL testbench's APB master
-timing, sink with its ready sequence, reset-window checks and watchdog. It knows the script
-commands ``apb_write``, ``apb_read``, ``poll``, ``sink``, ``wait``, ``wait_cycles``,
-``wait_irq`` and ``end``, and it stops with an error at any other command, so the other
-self-test scripts cannot run on it as they are.
+``lbf_pkg``). It has the RTL testbench's time base and strobe, APB master timing, transmit
+sequencer, sink with its ready sequence, reset-window checks and watchdog, and keeps the
+cascade inputs low. It knows a subset of the script commands and stops with an error at
+any other (``dv/tb/README.rst``). The four-state run of ``make test`` uses the same
+testbench on a word-level netlist with the known-value checkers.
 
 The 8-channel block is not much smaller than the 16-channel one (687,143 cells against
 914,478 in ``top16``), because the units that do not scale with the channel count make up

@@ -91,8 +91,8 @@ BUILT = {}  # models built by this run, by build key
 
 # Every model of the product RTL counts line, branch and cover-point hits unless
 # --no-coverage is given, and each simulation leaves coverage.dat in its working directory
-# for make coverage. Two kinds of model have no counters: a copy under build/ (a deliberate
-# test bug), and a model at another size than the default 16 channels. The 16-channel
+# for make coverage. Two kinds of Verilator model have no counters: a copy under build/ (a
+# deliberate test bug), and a model at another size than the default 16 channels. The 16-channel
 # models run the same RTL, the 128-channel top level is the longest build of make test, and
 # the size-dependent modules of a model at another size are merged as copies of their own,
 # so the few tests at that size would count their unused branches as misses.
@@ -105,8 +105,19 @@ MODEL_CXX = "-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1"
 COVERAGE = True
 
 
+# A row whose file list is the four-state build runs on that script's Icarus model of the
+# block's word-level netlist, which starts from unknown state and has no coverage counters.
+# Its options give the channel count and any further iverilog options.
+FOUR_STATE_BUILD = "dv/fourstate/build.sh"
+
+
+def four_state(test):
+    return test["filelist"] == FOUR_STATE_BUILD
+
+
 def counts_coverage(test):
-    return COVERAGE and not test["filelist"].startswith("build/") and not resized(test)
+    return (COVERAGE and not test["filelist"].startswith("build/") and not resized(test)
+            and not four_state(test))
 
 
 def model_options(test):
@@ -144,18 +155,25 @@ def build(test, log):
         os.close(fd)
         return BUILT[key]
     try:
-        cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
-               f"--x-assign unique --x-initial unique -O2 -j {BUILD_THREADS} --output-groups 4 "
-               f"-f {test['filelist']} {ROOT}/rtl/lint/verilator.vlt --top-module {test['top']} "
-               f"{model_options(test)} {MODEL_CXX} "
-               f"-Mdir {obj} -o sim")
+        if four_state(test):
+            channels = (sizes(test) or ["16"])[0]
+            options = re.sub(r"-G(NUM_CHANNELS|NC)=\d+", "", test["options"]).strip()
+            cmd = f"{FOUR_STATE_BUILD} {obj} {channels} {options}"
+            sim = obj / "model.vvp"
+        else:
+            cmd = (f"verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "
+                   f"--x-assign unique --x-initial unique -O2 -j {BUILD_THREADS} --output-groups 4 "
+                   f"-f {test['filelist']} {ROOT}/rtl/lint/verilator.vlt --top-module {test['top']} "
+                   f"{model_options(test)} {MODEL_CXX} "
+                   f"-Mdir {obj} -o sim")
+            sim = obj / "sim"
         # The 128-channel top-level model takes about 12 CPU minutes, far longer on a loaded machine.
         if run(cmd, ROOT, log, 5400, ("model", f"{test['top']}_{key}", "build"), build_env()) != 0:
             return None
     finally:
         os.close(fd)
-    BUILT[key] = obj / "sim"
-    return obj / "sim"
+    BUILT[key] = sim
+    return sim
 
 
 def sizes(test):
@@ -204,7 +222,10 @@ def run_steps(test, seed):
         if sim is None:
             return test["name"], "build failed", time.time() - start
         plus = test["plusargs"].replace("{work}", str(work))
-        cmd = f"{sim} +verilator+rand+reset+2 +verilator+seed+{seed} {plus}"
+        if four_state(test):
+            cmd = f"vvp -n {sim} {plus}"
+        else:
+            cmd = f"{sim} +verilator+rand+reset+2 +verilator+seed+{seed} {plus}"
         if run(cmd, work, log, 3600, ("test", test["name"], "simulation")) != 0:
             return test["name"], "simulation failed", time.time() - start
         if PASS_MARK not in log.read_text():

@@ -7,16 +7,26 @@
 `timescale 1ns / 1ps
 package lbf_known_report;
   int unsigned checks = 0;  // checker instances in the model
-  int unsigned failed = 0;  // instances that failed at least once
   int unsigned failures = 0;  // failed edges of all instances
+  string failed_names[$];  // instances that failed at least once
+  int unsigned failed_edges[$];
+  time failed_first[$];
 
   function void add_check();
     checks = checks + 1;
   endfunction
 
-  function void add_failure(input bit first);
-    if (first) failed = failed + 1;
+  // Returns the instance's index in the failed lists, given -1 at its first failure.
+  function int add_failure(input int index, input string name, input time at);
     failures = failures + 1;
+    if (index >= 0) begin
+      failed_edges[index] = failed_edges[index] + 1;
+      return index;
+    end
+    failed_names.push_back(name);
+    failed_edges.push_back(1);
+    failed_first.push_back(at);
+    return failed_names.size() - 1;
   endfunction
 endpackage
 
@@ -31,6 +41,7 @@ module lbf_known_check #(
 
   logic armed_q = 1'b0;
   int unsigned failures = 0;
+  int index = -1;
 
   import lbf_known_report::*;
 
@@ -38,7 +49,7 @@ module lbf_known_check #(
 
   always @(posedge clk_i) begin
     if (armed_q && rst_ni === 1'b1 && cond_i === 1'b1 && $isunknown(sig_i)) begin
-      add_failure(failures == 0);
+      index = add_failure(index, $sformatf("%m"), $time);
       failures = failures + 1;
       if (failures <= 3) $display("ERROR known-value check %m: %b at %0t", sig_i, $time);
     end

@@ -97,7 +97,7 @@ mkdir -p "$work"
 if netlist top$channels lbf_top $channels &&
   python3 dv/top/selftest.py prep $test &&
   cp build/tests/$test/{script.txt,expect.json,adc.txt,report.txt} "$work" &&
-  build selftest syn/pnr/gate_selftest_tb.sv "$out/top$channels/named.v"; then
+  build selftest dv/tb/lbf_netlist_tb.sv "$out/top$channels/named.v"; then
   (cd "$work" && measure "self-test run" vvp -n ../selftest.vvp +script=script.txt +post_en=1 \
     +max_cycles="$max_cycles") > "$work/log.txt" 2>&1 || true
   tail -8 "$work/log.txt"

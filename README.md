@@ -83,7 +83,7 @@ and SciPy. The macro-model tests read the IHP SG13G2 SRAM models from `$PDK_ROOT
 |---|---|
 | `make lint` | Verilator `-Wall` and slang, with implicit truncation an error, on the 128- and 16-channel builds |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
-| `make test` | every self-checking test of `dv/tests.txt` through `dv/run.py`, with line, branch and cover-point counters in the 16-channel models |
+| `make test` | every self-checking test of `dv/tests.txt` through `dv/run.py`, with line, branch and cover-point counters in the 16-channel Verilator models, and the four-state runs in Icarus on a word-level netlist from unknown state, with every known-value check |
 | `make coverage` | merges the counters of `make test` and checks 90% of lines and branches per unit and for the block, and every cover point (`dv/coverage/`) |
 | `make formal` | SymbiYosys proofs of the commit logic, the framer's input and output sides, the packer and its output FIFO, and the cascade partner FIFO, each with its verdict, depth and time, then each proof on a copy with its deliberate test bug of `dv/formal_bugs.tsv`, where it must fail |
 | `make mutants` | the one-line RTL faults of `dv/mutants/table.tsv`, each applied to a copy and run against its unit's tests, with the proof verdicts taken from their record |
