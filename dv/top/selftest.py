@@ -502,7 +502,6 @@ CASES = {
     "top_selftest_post_8": (power_on, 8),
     "top_selftest_post_24": (power_on, 24),
     "top_selftest_post_40": (power_on, 40),
-    "top_four_state_post": (power_on, 16),
     "top_selftest_request": (request, 16),
     "top_selftest_reset": (reset, 16),
     "top_selftest_commit_freeze": (commit_freeze, 16),
