@@ -15,6 +15,7 @@ module lbf_netlist_tb #(
   localparam int APB_ADDR_W = 18;
   localparam logic [APB_ADDR_W-1:0] SHADOW_BASE = 18'h1_0000;
   localparam int RESET_CYCLES = 8;
+  localparam int HALF_PERIOD = 8;  // ns
   localparam logic [ADC_W-1:0] ADC_IDLE = 12'h800;
 
   // CLOCK AND RESET
@@ -24,7 +25,7 @@ module lbf_netlist_tb #(
   longint max_cycles;
   longint release_cycle = 0;
 
-  always #8 clk = ~clk;
+  always #HALF_PERIOD clk = ~clk;
 
   // At a rising edge, cycle is the number of the cycle that ends there.
   always @(negedge clk) cycle <= cycle + 1;
@@ -451,6 +452,7 @@ module lbf_netlist_tb #(
       end else if (command == "end") begin
         done = 1'b1;
       end else begin
+        $fflush;
         $fatal(1, "script command '%s' is not modelled in the netlist testbench", command);
       end
     end
@@ -465,7 +467,7 @@ module lbf_netlist_tb #(
              failed_names.size(), failures);
     foreach (failed_names[i])
       $display("known-value check failed: %s, %0d edges from cycle %0d", failed_names[i],
-               failed_edges[i], (failed_first[i] - 8) / 16);
+               failed_edges[i], (failed_first[i] - HALF_PERIOD) / (2 * HALF_PERIOD));
     if (checks == 0) fail("the model holds no known-value checker");
     if (failed_names.size() != 0) fail($sformatf("%0d known-value checks failed", failed_names.size()));
   endtask
