@@ -455,6 +455,7 @@ module lbf_cascade
   `LBF_ASSERT(a_fifo_idle_disabled, !cas_enable_i |-> !fifo_push && !fifo_pop)
   `LBF_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
   `LBF_ASSERT_KNOWN(a_cas_valid_known, cas_valid_o)
+  `LBF_ASSERT_KNOWN_IF(a_bf_known, bf_valid_i, {bf_tag_i, bf_sum_i})
 
 `ifdef FORMAL
   // FORMAL PROPERTIES, the FIFO contract above in the form the proof tools accept

@@ -89,6 +89,7 @@ module lbf_cascade_fifo #(
   `LBF_ASSERT(a_ports_apart, push_i && read_en |-> wptr_q[ADDR_W-1:0] != rptr_next[ADDR_W-1:0])
   `LBF_ASSERT(a_bypass_has_word, bypass_q |-> head_valid_o)
   `LBF_ASSERT_KNOWN(a_head_valid_known, head_valid_o)
+  `LBF_ASSERT_KNOWN_IF(a_push_data_known, push_i, push_data_i)
 
 `ifdef FORMAL
   // FORMAL PROPERTIES

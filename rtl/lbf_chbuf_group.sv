@@ -246,4 +246,21 @@ module lbf_chbuf_group
   `LBF_ASSERT(a_read_slot_owner, (ram_req && !ram_we) |-> pending_index_q == slot_index)
   `LBF_ASSERT(a_fetch_aligned, fetch |-> fetch_next[LANE_W-1:0] == slot_index)
 
+  // WRITE DATA CHECK
+  // The row written at position p holds positions p - 7 to p, and the first rows after reset
+  // carry staging slots that no sample has filled yet. Until it saturates the history is
+  // p + 1 at a write, so the lane at offset k of its channel, position p - 7 + k, is checked
+  // once the history exceeds 7 - k.
+  `LBF_ASSERT(a_history_position,
+              sample_valid_i && history_i != (BUF_ADDR_W + 1)'(BUF_DEPTH) |->
+              history_i == (BUF_ADDR_W + 1)'(sample_position_i) + 1'b1)
+
+  for (genvar j = 0; j < WINDOW_LEN; j++) begin : gen_write_check
+    `LBF_ASSERT_KNOWN_IF(
+        a_write_lane_known,
+        sample_valid_i &&
+            history_i > (BUF_ADDR_W + 1)'(STAGE_LEN - LANE_W'(LANE_W'(j) - write_index)),
+        write_row[j*SAMPLE_W+:SAMPLE_W])
+  end
+
 endmodule

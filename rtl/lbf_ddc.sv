@@ -316,6 +316,7 @@ module lbf_ddc
   `LBF_ASSERT(a_write_free_row4, write4 |-> !row_valid_q[write_row])
   `LBF_ASSERT(a_write_free_row2, write2 |-> !row_valid_q[row2_q])
   `LBF_ASSERT(a_one_output, !(read_q && due8))
+  `LBF_ASSERT_KNOWN_IF(a_align_wdata_known, ram_req && !read, ram_wdata)
   `LBF_ASSERT(a_stage3_dec8, stage3_valid |-> stage3_desc.entry.decimation == DEC_8)
 
   // COVER POINTS

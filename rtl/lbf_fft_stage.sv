@@ -1,4 +1,12 @@
 // One FFT stage: butterfly, rotation and the shuffle into the next stage.
+
+// Block flag of the delay-line data check, in every build that keeps the check
+`ifndef SYNTHESIS
+`define LBF_FFT_BLOCK_FLAG
+`elsif LBF_KNOWN_CHECKS
+`define LBF_FFT_BLOCK_FLAG
+`endif
+
 module lbf_fft_stage
   import lbf_fft_twiddle_pkg::*;
 #(
@@ -202,6 +210,31 @@ module lbf_fft_stage
     assign start_o = (start_wait_q == WAIT_W'(1));
 
     `LBF_ASSERT(a_start_wait_idle, rot_start |-> start_wait_q == '0 || start_o)
+
+    // DELAY-LINE DATA CHECK
+    // The line is written in every cycle from datapath registers that are not reset, so its
+    // words are checked here, where the blocks are known. Each stored word is the lane 1
+    // input word, or the lane 0 input word of the same cycle, or a lane 1 word of the same
+    // block read back from the line, so both input words are checked in the 128 cycles of
+    // every block. The block flag exists for this check only.
+`ifdef LBF_FFT_BLOCK_FLAG
+    logic block_q;  // shuffle input inside a block, after its first word
+    logic in_block;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        block_q <= 1'b0;
+      end else if (rot_start) begin
+        block_q <= 1'b1;
+      end else if (rot_count == '1) begin
+        block_q <= 1'b0;
+      end
+    end
+
+    assign in_block = rot_start || block_q;
+`endif
+
+    `LBF_ASSERT_KNOWN_IF(a_shuffle_in_known, in_block, {word_in[1], word_in[0]})
   end else begin : gen_last
     logic unused_count;
 
@@ -225,3 +258,5 @@ module lbf_fft_stage
   `LBF_ASSERT_KNOWN(a_start_known, start_i)
 
 endmodule
+
+`undef LBF_FFT_BLOCK_FLAG

@@ -260,6 +260,7 @@ module lbf_ols_input
       a_no_read_write_clash,
       in_valid_q && active_q |-> !((lo_used_q && wr_half == lo_half_q || hi_used_q && wr_half == hi_half_q) && in_index_q[ADDR_W-1:0] == count_q[ADDR_W-1:0]))
   `LBF_ASSERT_KNOWN(a_fft_valid_known, fft_valid_o)
+  `LBF_ASSERT_KNOWN_IF(a_in_word_known, in_valid_q, in_word_q)
 
 `ifdef FORMAL
   // FORMAL PROPERTIES

@@ -199,6 +199,7 @@ module lbf_ols_output
               rf_valid_o && !rf_tag_o.last |-> ##2 rf_valid_o && rf_tag_o.slot == $past
               (rf_tag_o.slot, 2) && rf_tag_o.index == $past(rf_tag_o.index, 2) + 1'b1)
   `LBF_ASSERT_KNOWN(a_rf_valid_known, rf_valid_o)
+  `LBF_ASSERT_KNOWN_IF(a_ifft_data_known, ifft_valid_i, ifft_data_i[1])
 
 `ifdef FORMAL
   // FORMAL PROPERTIES

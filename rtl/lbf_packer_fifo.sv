@@ -131,6 +131,7 @@ module lbf_packer_fifo
                               ({m_axis_tdata_o, m_axis_tlast_o, m_axis_tuser_o}))
   `LBF_ASSERT(a_flags_with_tvalid, !m_axis_tvalid_o |-> !m_axis_tlast_o && !m_axis_tuser_o)
   `LBF_ASSERT_KNOWN(a_tvalid_known, m_axis_tvalid_o)
+  `LBF_ASSERT_KNOWN_IF(a_wdata_known, we_i, wdata_i)
 
 `ifdef FORMAL
   // FORMAL PROPERTIES

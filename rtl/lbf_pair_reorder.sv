@@ -160,5 +160,6 @@ module lbf_pair_reorder
       out_valid_o && out_tag_o.sop |=> (out_valid_o && !out_tag_o.sop) [* 126] ##1
                   (out_valid_o && out_tag_o.eop))
   `LBF_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
+  `LBF_ASSERT_KNOWN_IF(a_wr_data_known, wr_valid_q, wr_data_q)
 
 endmodule

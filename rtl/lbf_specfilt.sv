@@ -183,5 +183,6 @@ module lbf_specfilt
                                  (in_tag_i.stream) && $stable(in_tag_i.slot))
   `LBF_ASSERT(a_request_pairs, coef_req_valid_o |-> tag_valid_q[0])
   `LBF_ASSERT_KNOWN(a_out_valid_known, out_valid_o)
+  `LBF_ASSERT_KNOWN_IF(a_s1_data_known, tag_valid_q[0], s1_data_q)
 
 endmodule

@@ -122,11 +122,11 @@ module lbf_sram_1p #(
   // ASSERTIONS
   // The wrapper has no reset, so these hold in every cycle from the second clock edge on. In
   // simulation a block reset that starts low has no falling edge and reaches the flops that
-  // drive the ports only at the first edge.
+  // drive the ports only at the first edge. The write data are checked by the unit that
+  // writes them, because only that unit knows which of its words have been computed.
   `LBF_ASSERT_KNOWN(a_req_known, req_i, clk_i, 1'b1)
   `LBF_ASSERT_KNOWN_IF(a_we_known, req_i, we_i, clk_i, 1'b1)
   `LBF_ASSERT_KNOWN_IF(a_addr_known, req_i, addr_i, clk_i, 1'b1)
-  `LBF_ASSERT_KNOWN_IF(a_wdata_known, req_i && we_i, wdata_i, clk_i, 1'b1)
 
 endmodule
 

@@ -157,11 +157,13 @@ module lbf_sram_2p #(
   // The wrapper has no reset, so these hold in every cycle from the second clock edge on. In
   // simulation a block reset that starts low has no falling edge and reaches the flops that
   // drive the ports only at the first edge. A read and a write of one row in the same cycle
-  // is undefined on the macros, while the behavioral array returns old data.
+  // is undefined on the macros, while the behavioral array returns old data. The write data
+  // are checked by the unit that writes them, because only that unit knows which of its
+  // words have been computed.
   `LBF_ASSERT(a_no_same_row, ##1 we_i && re_i |-> waddr_i != raddr_i, clk_i, 1'b1)
   `LBF_ASSERT_KNOWN(a_we_known, we_i, clk_i, 1'b1)
   `LBF_ASSERT_KNOWN(a_re_known, re_i, clk_i, 1'b1)
-  `LBF_ASSERT_KNOWN_IF(a_write_known, we_i, {waddr_i, wdata_i}, clk_i, 1'b1)
+  `LBF_ASSERT_KNOWN_IF(a_waddr_known, we_i, waddr_i, clk_i, 1'b1)
   `LBF_ASSERT_KNOWN_IF(a_raddr_known, re_i, raddr_i, clk_i, 1'b1)
 
 endmodule
