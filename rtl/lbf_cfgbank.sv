@@ -583,6 +583,69 @@ module lbf_cfgbank
               write_now |-> access_bank_q == shadow && !bank_in_use_i[access_bank_q])
   `LBF_ASSERT_KNOWN(commit_known, commit_q)
 
+  // WRITTEN BYTES OF THE LAST RAM ROW
+  // The scan and spectrum rows are not reset, and a host write carries the other bytes of its
+  // row from the RAM, so write and read data are known only in the bytes the host has written.
+  // The bytes written to the last row are recorded for the checks of its writes and reads.
+`ifndef SYNTHESIS
+`define LBF_CFGBANK_WRITTEN_ROW
+`elsif LBF_KNOWN_CHECKS
+`define LBF_CFGBANK_WRITTEN_ROW
+`endif
+
+`ifdef LBF_CFGBANK_WRITTEN_ROW
+  localparam int unsigned ROW_BYTES = ROW_W / 8;
+
+  function automatic logic [ROW_W-1:0] row_byte_mask(logic [ROW_BYTES-1:0] bytes);
+    logic [ROW_W-1:0] mask;
+    for (int i = 0; i < ROW_BYTES; i++) begin
+      mask[8*i+:8] = {8{bytes[i]}};
+    end
+    return mask;
+  endfunction
+
+  logic ram_access;
+  logic written_valid_q;
+  logic written_bank_q;
+  lbf_table_e written_table_q;
+  logic [ROW_INDEX_W-1:0] written_row_q;
+  logic [ROW_BYTES-1:0] written_bytes_q;
+  logic written_row_hit;
+  logic [ROW_BYTES-1:0] written_bytes;
+  logic [ROW_W-1:0] written_mask;
+
+  assign ram_access = !access_err_q &&
+      (access_table_q == TABLE_SCAN || access_table_q == TABLE_SPEC);
+  assign written_row_hit = written_valid_q && written_bank_q == access_bank_q &&
+      written_table_q == access_table_q && written_row_q == access_row_q;
+  assign written_bytes = (written_row_hit ? written_bytes_q : '0) |
+      (ROW_BYTES'(access_strb_q) << 4 * access_sel_q);
+  assign written_mask = row_byte_mask(written_bytes_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_valid_q <= 1'b0;
+      written_bank_q  <= 1'b0;
+      written_table_q <= TABLE_NONE;
+      written_row_q   <= '0;
+      written_bytes_q <= '0;
+    end else if (write_now && ram_access) begin
+      written_valid_q <= 1'b1;
+      written_bank_q  <= access_bank_q;
+      written_table_q <= access_table_q;
+      written_row_q   <= access_row_q;
+      written_bytes_q <= written_bytes;
+    end
+  end
+
+  `LBF_ASSERT_KNOWN_IF(ram_wdata_known, write_now && ram_access,
+                       merged_row_q & row_byte_mask(written_bytes))
+  `LBF_ASSERT_KNOWN_IF(ram_rdata_known,
+                       shadow_done_o && !access_write_q && ram_access && written_row_hit,
+                       shadow_rdata_o & written_mask[32*access_sel_q+:32])
+`endif
+`undef LBF_CFGBANK_WRITTEN_ROW
+
 `ifdef FORMAL
   // FORMAL PROPERTIES
   always_comb begin

@@ -502,11 +502,35 @@ module lbf_top
   // ASSERTIONS
   // Known outputs
   `LBF_ASSERT_KNOWN(a_pready_known, pready_o, clk_i, rst_n)
-  `LBF_ASSERT_KNOWN_IF(a_response_known, psel_i && penable_i && pready_o, {prdata_o, pslverr_o},
-                       clk_i, rst_n)
+  `LBF_ASSERT_KNOWN_IF(a_pslverr_known, psel_i && penable_i && pready_o, pslverr_o, clk_i, rst_n)
   `LBF_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_n)
   `LBF_ASSERT_KNOWN(a_cas_valid_known, cas_valid_o, clk_i, rst_n)
   `LBF_ASSERT_KNOWN_IF(a_tuser_known, m_axis_tvalid_o, m_axis_tuser_o, clk_i, rst_n)
+
+  // Known read data
+  // A read of a scan-table or spectrum word returns what the RAM holds, which is undefined
+  // until the word is written. The control block checks the bytes written to the last row.
+`ifndef SYNTHESIS
+`define LBF_TOP_READ_CHECK
+`elsif LBF_KNOWN_CHECKS
+`define LBF_TOP_READ_CHECK
+`endif
+
+`ifdef LBF_TOP_READ_CHECK
+  function automatic logic ram_word_read(logic [APB_ADDR_W-3:0] addr, logic write);
+    logic [APB_ADDR_W-3:0] word;
+    word = addr - SHADOW_BASE[APB_ADDR_W-1:2];
+    return !write && (word < (APB_ADDR_W - 2)'(ELEM_OFS) ||
+                      (word >= (APB_ADDR_W - 2)'(SPEC_OFS) &&
+                       word < (APB_ADDR_W - 2)'(SPEC_OFS + SPEC_WORDS)));
+  endfunction
+
+  `LBF_ASSERT_KNOWN_IF(a_prdata_known,
+                       psel_i && penable_i && pready_o &&
+                           !(ram_word_read(paddr_i[APB_ADDR_W-1:2], pwrite_i) && !pslverr_o),
+                       prdata_o, clk_i, rst_n)
+`endif
+`undef LBF_TOP_READ_CHECK
 
   // Period-rate streams, valid in the tick cycle and data held for the period
   `LBF_ASSERT(a_sample_in_tick, sample_valid |-> tb.tick, clk_i, rst_n)
