@@ -407,3 +407,22 @@ rows L9 to L12 from a later reading of the known issues and of the first FFT lay
        synthesized logic changed.
      - ``top_reset_quiet_16``, ``_16_2``, ``_16_3``, ``top_reset_quiet_128``, ``_128_2``,
        ``_128_3``
+   * - L15
+     - Known-value checks were applied to data that no cycle had computed. The RAM
+       wrappers checked every written word, but the FFT shuffle lines are written in every
+       cycle from an unreset datapath, the channel buffer's first rows carry staging slots
+       not yet filled, and a host write of one word carries the other words of its table
+       row from the RAM. The read-data check of ``lbf_top`` also covered the scan table and
+       the filter spectra, which are undefined until written.
+     - In Icarus from unknown state, the power-on self-test failed ``a_write_known`` of the
+       FFT line RAMs from the first cycles, inside reset, and ``a_wdata_known`` of the
+       channel-buffer RAMs at their first writes. A read of a never-written scan or
+       spectrum word failed ``a_response_known``, and a write of one word of a
+       never-written row failed the table RAM's write-data check.
+     - medium
+     - The wrappers check enables and addresses only. Each unit checks its own write data
+       in the cycles in which it has computed them: the FFT stage within a block, the
+       channel buffer per lane once its staging slot has been filled, the bank in the bytes
+       the host has written to the row. The top level requires known read data except from
+       a scan-table or spectrum word. No synthesized logic changed.
+     - ``top_four_state_post``

@@ -682,6 +682,9 @@ The shadow map follows the bank image above. Word offsets 0x1000 + ``NUM_CHANNEL
 ``pstrb_i`` per byte. Reset clears the tables held in flops in both banks, so the
 element, apodization, gain and bank-register words read as zero until written. The scan
 table and the filter spectra are held in RAM and are undefined after reset until written.
+Because the CRC check covers every word of the bank image, the host must have written
+every scan and spectrum word of the shadow bank since reset before it requests a commit.
+The outcome of a check over a word never written is undefined.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

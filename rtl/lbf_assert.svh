@@ -13,6 +13,13 @@
 `ifndef LBF_ASSERT_SVH
 `define LBF_ASSERT_SVH
 
+// Registers and functions that only checks read are built wherever the checks are evaluated.
+`ifndef SYNTHESIS
+`define LBF_CHECK_LOGIC
+`elsif LBF_KNOWN_CHECKS
+`define LBF_CHECK_LOGIC
+`endif
+
 `ifndef SYNTHESIS
 // Concurrent assertion on the rising clock, disabled in reset.
 `define LBF_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni) \

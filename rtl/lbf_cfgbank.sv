@@ -587,13 +587,7 @@ module lbf_cfgbank
   // The scan and spectrum rows are not reset, and a host write carries the other bytes of its
   // row from the RAM, so write and read data are known only in the bytes the host has written.
   // The bytes written to the last row are recorded for the checks of its writes and reads.
-`ifndef SYNTHESIS
-`define LBF_CFGBANK_WRITTEN_ROW
-`elsif LBF_KNOWN_CHECKS
-`define LBF_CFGBANK_WRITTEN_ROW
-`endif
-
-`ifdef LBF_CFGBANK_WRITTEN_ROW
+`ifdef LBF_CHECK_LOGIC
   localparam int unsigned ROW_BYTES = ROW_W / 8;
 
   function automatic logic [ROW_W-1:0] row_byte_mask(logic [ROW_BYTES-1:0] bytes);
@@ -644,7 +638,6 @@ module lbf_cfgbank
                        shadow_done_o && !access_write_q && ram_access && written_row_hit,
                        shadow_rdata_o & written_mask[32*access_sel_q+:32])
 `endif
-`undef LBF_CFGBANK_WRITTEN_ROW
 
 `ifdef FORMAL
   // FORMAL PROPERTIES

@@ -1,12 +1,4 @@
 // One FFT stage: butterfly, rotation and the shuffle into the next stage.
-
-// Block flag of the delay-line data check, in every build that keeps the check
-`ifndef SYNTHESIS
-`define LBF_FFT_BLOCK_FLAG
-`elsif LBF_KNOWN_CHECKS
-`define LBF_FFT_BLOCK_FLAG
-`endif
-
 module lbf_fft_stage
   import lbf_fft_twiddle_pkg::*;
 #(
@@ -217,7 +209,7 @@ module lbf_fft_stage
     // input word, or the lane 0 input word of the same cycle, or a lane 1 word of the same
     // block read back from the line, so both input words are checked in the 128 cycles of
     // every block. The block flag exists for this check only.
-`ifdef LBF_FFT_BLOCK_FLAG
+`ifdef LBF_CHECK_LOGIC
     logic block_q;  // shuffle input inside a block, after its first word
     logic in_block;
 
@@ -258,5 +250,3 @@ module lbf_fft_stage
   `LBF_ASSERT_KNOWN(a_start_known, start_i)
 
 endmodule
-
-`undef LBF_FFT_BLOCK_FLAG

@@ -510,13 +510,7 @@ module lbf_top
   // Known read data
   // A read of a scan-table or spectrum word returns what the RAM holds, which is undefined
   // until the word is written. The control block checks the bytes written to the last row.
-`ifndef SYNTHESIS
-`define LBF_TOP_READ_CHECK
-`elsif LBF_KNOWN_CHECKS
-`define LBF_TOP_READ_CHECK
-`endif
-
-`ifdef LBF_TOP_READ_CHECK
+`ifdef LBF_CHECK_LOGIC
   function automatic logic ram_word_read(logic [APB_ADDR_W-3:0] addr, logic write);
     logic [APB_ADDR_W-3:0] word;
     word = addr - SHADOW_BASE[APB_ADDR_W-1:2];
@@ -530,7 +524,6 @@ module lbf_top
                            !(ram_word_read(paddr_i[APB_ADDR_W-1:2], pwrite_i) && !pslverr_o),
                        prdata_o, clk_i, rst_n)
 `endif
-`undef LBF_TOP_READ_CHECK
 
   // Period-rate streams, valid in the tick cycle and data held for the period
   `LBF_ASSERT(a_sample_in_tick, sample_valid |-> tb.tick, clk_i, rst_n)
