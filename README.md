@@ -409,7 +409,9 @@ been run in one piece.
 Notes on the rows:
 
 - `top16` and `control128` were taken on `7b8c0e8`, whose synthesized RTL this revision
-  keeps (the RTL commits after it change only assertions, which synthesis leaves out).
+  keeps: the RTL commits after it change only assertions and the registers kept for them,
+  which synthesis leaves out, and Yosys reads both revisions into the same RTLIL at 16 and
+  128 channels, source locations aside.
   `top16` is the whole 16-channel block with no failing setup path. Its worst path runs
   from the APB address to a flop of the register block, and its worst flop-to-flop path
   from the channel-buffer window through the tap select of a beam-sum lane, so the
@@ -423,8 +425,8 @@ Notes on the rows:
   (`backend128`), and these rows were not taken again. The 128-channel timing figures are
   unit runs, and the whole-block figure is `top16`.
 - `top128` is the whole 128-channel block, synthesized with the hierarchy kept in 10.9
-  minutes and 1.4 GB on `9a576a6`, whose synthesized RTL this revision keeps (the RTL
-  commits after it change only assertions, which synthesis leaves out). Its timing was not
+  minutes and 1.4 GB on `9a576a6`, whose synthesized RTL this revision keeps (as for
+  `7b8c0e8` above). Its timing was not
   taken (see the known issues). The largest units in it are the beam sum (18.4 mm^2), the
   delay generator (14.6 mm^2), the channel buffer (12.8 mm^2 with its 32 macros) and the
   aperture unit (8.0 mm^2).
@@ -657,12 +659,16 @@ whose synthesized RTL this revision keeps, in 20 minutes, held to 8 GiB by its o
   expression coverage are not measured. `top_overrun_header` reaches its cover point only
   with a sink window of exactly one cycle, but `packer_overrun` reaches the same point,
   so the point does not depend on that window alone.
-- `LBF_ASSERT_KNOWN` checks cannot fire in the Verilator tests, which are two-state; they
-  work only in a four-state simulator. By a reading of the RTL, not by a run, three known
-  checks would fire there on values that no cycle has computed: `a_write_known` of the
-  FFT delay-line RAMs, which are written in every cycle from the first, `a_wdata_known`
-  of the channel buffer's RAMs on staging samples not yet filled, and `a_response_known`
-  of `lbf_top` on a read of a shadow row never written.
+- The known-value checks are evaluated only in the four-state runs at 16 channels
+  (`top_four_state_*`), because Verilator is two-state, and every other assertion only in
+  the Verilator tests. The bank's checks of table RAM data follow the last row the host
+  wrote, so a spectrum word, whose row changes at every write of a load in address order,
+  is checked in its own strobed bytes only, and a read of a scan or spectrum word is
+  checked only while its row is the last one written. A word written with unknown data
+  and read back after a write to another row passes every check (a probe with an unknown
+  `pwdata_i` byte failed only the write check). Of the write-data checks, the decimator's
+  alignment RAM (decimation 2 and 4) and the cascade FIFO (a partner chip) never see
+  their condition true in these runs.
 - The clamp of each beam-sum tree cannot be reached at the current widths: 128 terms of
   20 bits, rounded and shifted right by 3, always fit the 24-bit sum. Its comparators are
   dead logic and `a_no_clamp` cannot fail.
