@@ -495,8 +495,8 @@ into 2.4 million assignments.
 Results
 ~~~~~~~
 
-``make gate`` passed on revision ``7b8c0e8`` in 20 minutes on our 8-core machine, with a
-layout run beside it, held to 8 GiB by its own memory control group. Memory is the peak
+``make gate`` passed on revision ``1dea939`` in 30 minutes on our 8-core machine, with
+``make regress`` beside it, held to 8 GiB by its own memory control group. Memory is the peak
 resident size that each step printed.
 
 .. list-table::
@@ -508,33 +508,33 @@ resident size that each step printed.
      - Peak memory
    * - ``control16`` synthesis
      - 50,427 cells, 20 of them SRAM macros
-     - 23 s
+     - 32 s
      - 0.2 GB
    * - Control block model build
      - built
-     - 6 s
+     - 8 s
      - 0.6 GB
    * - Control block from X, ``post_en_i`` high and low, 1,000 cycles each
      - passed, all 24 output ports known in every cycle
-     - 7 s each
+     - 10 s and 7 s
      - 0.2 GB
    * - ``top8`` synthesis
      - 687,143 cells
-     - 343 s
+     - 469 s
      - 1.0 GB
    * - ``top8`` netlist for Icarus
      - written
-     - 29 s
+     - 38 s
      - 3.2 GB
    * - Self-test model build
      - built
-     - 46 s
+     - 55 s
      - 6.3 GB
    * - Self-test run, 3,109 cycles
      - passed. The status read ``DONE`` and ``PASS`` and the signature ``28515b23``, the
        model's 8-channel signature. No packet, no check error, and the eight control
        outputs of the block known in every cycle after reset
-     - 714 s
+     - 895 s
      - 2.5 GB
 
 The first run of this check, on ``fb1ec31``, found seven outputs of the control block

@@ -141,12 +141,11 @@ each copy and require its self-test to report fail.
 
 Every figure below was measured by `make test` (the test named in the last column) at
 the stated size, unless another target is named. The `make test`, `make coverage` and
-`make mutants` figures come from the `.ci/run` of `05ae296` on a clean clone (152 tests
-passed, 13.2 minutes on 8 cores), whose RTL and tests this revision keeps. The `make
-regress` figures come from one run of its 24 extra tests (the list of `dv/regress.txt`,
-with `dg_corner16`) in a clone of `ccd416e` (24 passed, 2.4 minutes at five jobs, with the
-models of that revision's CI run already built, beside a layout run), whose RTL differs
-from this revision's only in the assertions of the RAM wrappers.
+`make mutants` figures come from the `.ci/run` of `1dea939` on a clean clone (154 tests
+passed, 14.2 minutes on 8 cores), whose RTL and tests this revision keeps. The `make
+regress` figures come from one `make regress` in the same clone of `1dea939` after its CI
+run (178 passed, the 154 tests of `make test` and the 24 of `dv/regress.txt` with
+`dg_corner16`, 16.6 minutes at four jobs beside `make gate`).
 
 Some figures below, and in `doc/layout.rst`, name revisions that are not in this history
 (`3a2d7c5`, `44c1535`, `5ec204f` and others). They were taken on working trees whose
@@ -156,7 +155,7 @@ such a hash names the tree a figure was taken on, not a commit that can be check
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | Throughput | 8,192-sample lines at a PRI of 8,704, sink stalling 40% at decimation 2, nothing dropped or duplicated | 4 of 4 back-to-back lines complete and bit-exact, 16,384 of 16,384 I/Q samples, 512 taps, 128 channels, sink ready low in 39.9% of cycles | `top_throughput_128` |
-| Delay accuracy | every applied delay within 1/32 + 1/512 = 0.0332 sample of the geometric delay | worst 0.0314 sample (16.09/512) over linear, steered to +-45 degrees, phased, convex and a 45-degree frame at 128 channels, and a line at the extreme position codes steered to -43.6 degrees with `START_DEPTH` 4095 at 16 channels, full 8,192-sample lines, against the angle of the s1.30 codes (`05ae296`, and `ccd416e` for the `make regress` tests) | `fe_delay_linear128`, `top_probe_delay` (`make test`), `fe_delay_phased128`, `fe_delay_convex128`, `fe_frame45_128` (`make regress`) |
+| Delay accuracy | every applied delay within 1/32 + 1/512 = 0.0332 sample of the geometric delay | worst 0.0314 sample (16.09/512) over linear, steered to +-45 degrees, phased, convex and a 45-degree frame at 128 channels, and a line at the extreme position codes steered to -43.6 degrees with `START_DEPTH` 4095 at 16 channels, full 8,192-sample lines, against the angle of the s1.30 codes (`1dea939`) | `fe_delay_linear128`, `top_probe_delay` (`make test`), `fe_delay_phased128`, `fe_delay_convex128`, `fe_frame45_128` (`make regress`) |
 | Numerical accuracy | 512-tap chirp matched filter, error power 66 dB below the peak of a full-scale echo | 16-bit I/Q against the double-precision chain from the captured beam sums: 90.6, 90.8 and 91.5 dB at decimation 2, 4 and 8 (16 channels), 89.9 dB at decimation 2 (128 channels, `make regress`). Back-end RTL at full-scale beam sums: 94.6, 93.3 and 94.0 dB | `top_accuracy_dec2`, `_dec4`, `_dec8`, `top_accuracy_128`, `ddc_accuracy` |
 | Reconfiguration latency | a full-bank commit takes effect by the second line boundary | second boundary at PRI_MIN with the request right after a swap (16 channels, and a full bank of the largest image at 128 channels), first boundary at the target PRI (128 channels) | `top_commit_after_swap`, `top_commit_full_128`, `top_commit_target_128`, `control_latency` |
 
@@ -247,6 +246,11 @@ Other results:
   and a cascade line (`chbuf_unit_16_macros`, `cascade_unit_macros`,
   `ddc_accuracy_macros`, `top_unit_spectrum_macros`, `top_commit_full_macros`,
   `top_accuracy_dec8_macros`, `top_cascade_early_stale_macros`).
+- From unknown state in Icarus, with the SG13G2 macro models, no known-value check of
+  the 16-channel block fails (477 checkers): through the power-on self-test, reads of scan
+  and spectrum words never written and writes of single words and bytes into rows never
+  written (`top_four_state_post`), and through a bank loaded word by word, committed and
+  played as a line that matches the model bit for bit (`top_four_state_line`).
 - A full bank of the largest image the interface allows is checked in 1,355 to 1,357
   cycles from the request at 128 channels, against 1,355 in the control section and the
   1,500-cycle bound, read through APB every third cycle (`top_commit_full_128`).
@@ -267,9 +271,9 @@ Other results:
 | `cascade_fifo.sby` | the partner FIFO keeps its words in order, each once (4 x 8 and 64 x 112 bits) | 8 | 1 s, 2 s | p6, read-ahead ignores a pop | 3 |
 | `cascade.sby` | the cascade uses its FIFO within the FIFO's contract | 4 | 1 s | p7, pop while empty | 1 |
 
-- `make coverage` with 129 of the 152 passing tests merged (the models at other sizes than
-  16 channels and the self-test bug copies have no counters): lines 1,303 of 1,313 (99.2%)
-  and branches 1,863 of 1,893 (98.4%) of the block, and every cover property and covergroup bin hit
+- `make coverage` with 129 of the 154 passing tests merged (the models at other sizes than
+  16 channels, the self-test bug copies and the four-state models have no counters): lines
+  1,324 of 1,334 (99.3%) and branches 1,873 of 1,903 (98.4%) of the block, and every cover property and covergroup bin hit
   (`dv/coverage/README.rst`, report in `build/coverage/report.txt`). Both commit bins are
   hit by `top_commit_boundary` on purpose, one commit timed in a line's last input block
   and one while its last block enters the forward FFT.
@@ -283,14 +287,14 @@ Other results:
 | beam sum | 65 / 66 (98.5%) | 77 / 77 (100.0%) |
 | cascade | 45 / 45 (100.0%) | 154 / 156 (98.7%) |
 | framer | 51 / 51 (100.0%) | 160 / 160 (100.0%) |
-| FFT | 76 / 78 (97.4%) | 132 / 136 (97.1%) |
+| FFT | 81 / 83 (97.6%) | 135 / 139 (97.1%) |
 | spectral filter | 57 / 59 (96.6%) | 49 / 53 (92.5%) |
 | back end | 154 / 157 (98.1%) | 205 / 207 (99.0%) |
 | packer | 63 / 64 (98.4%) | 116 / 125 (92.8%) |
-| control | 271 / 272 (99.6%) | 386 / 390 (99.0%) |
+| control | 283 / 284 (99.6%) | 393 / 397 (99.0%) |
 | self-test | 18 / 18 (100.0%) | 46 / 46 (100.0%) |
-| top | 7 / 7 (100.0%) | 23 / 23 (100.0%) |
-| block | 1,303 / 1,313 (99.2%) | 1,863 / 1,893 (98.4%) |
+| top | 11 / 11 (100.0%) | 23 / 23 (100.0%) |
+| block | 1,324 / 1,334 (99.3%) | 1,873 / 1,903 (98.4%) |
 
   The cover points and their hit counts are listed in `build/coverage/report.txt`: 16
   `LBF_COVER` properties of the RTL and the bins of the two covergroups of
@@ -311,7 +315,7 @@ Other results:
   instead of retiring it. The rows on the FFT's delay lines and the delay generator's
   base followed their jobs to the RAM lines and the live-beam base (seeds 1401 and 1402,
   which drew M427 and M428 on the new row counter), and every proof is recorded on this
-  RTL. The table below is the `make mutants` of the `.ci/run` of `05ae296` on a clean
+  RTL. The table below is the `make mutants` of the `.ci/run` of `1dea939` on a clean
   clone, 349 rows. Not built counts the retired rows that do not build. Two are waived
   (M25, and M23, whose start-root bit no unit direction sets, in
   `dv/mutants/waived.txt`), and M267 survives as a listed known issue
@@ -375,12 +379,12 @@ Other results:
 | `lbf_top` | 4 | 0 | 0 | 0 | 1 | 0 |
 | all | 291 | 55 | 2 | 1 | 64 | 0 |
 
-- CI time: the `.ci/run` of `05ae296` on a clean clone with an empty HOME passed in 13.2
-  minutes on this 8-core machine, held to 14 GiB, and used 86.8 CPU minutes. Lint,
-  elaboration and formal took 4.0 minutes, `make test` 8.8 minutes at five jobs (41.2 CPU
-  minutes, 30.7 of them model builds) and `make coverage` 3 seconds after it, and `make
-  mutants` 13.2 minutes at three jobs (schema builds 11.7, schema runs 11.4 and plain
-  reruns 18.5 CPU minutes). A run held to 8 GiB
+- CI time: the `.ci/run` of `1dea939` on a clean clone with an empty HOME passed in 14.2
+  minutes on this 8-core machine, held to 14 GiB, and used 93.9 CPU minutes. Lint,
+  elaboration and formal took 3.7 minutes, `make test` 14.1 minutes at five jobs (49.9 CPU
+  minutes, 30.7 of them model builds, and the longest test `top_four_state_line` at 9.9
+  minutes) and `make coverage` 2 seconds after it, and `make mutants` 13.2 minutes at
+  three jobs (schema builds 10.6, schema runs 11.4 and plain reruns 18.3 CPU minutes). A run held to 8 GiB
   has had its 128-channel Yosys elaboration killed by the limit.
 
 ### Synthesis
@@ -543,13 +547,13 @@ python3 syn/pnr/report.py --readme README.md build/pnr packer cascade control16
 ```
 
 `make gate` checks two synthesized netlists in Icarus from unknown state, with the PDK
-cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on `7b8c0e8`,
-whose synthesized RTL this revision keeps, in 20 minutes, held to 8 GiB by its own memory control group:
+cell and SRAM models and without cell delays (`doc/layout.rst`). It passed on `1dea939`
+in 30 minutes beside `make regress`, held to 8 GiB by its own memory control group:
 
 | Check | Netlist | Result | Wall time | Peak memory |
 |---|---|---|---|---|
-| Control block, 8 cycles of reset with every input idle, then every output port known in each of 1,000 cycles, with `post_en_i` high and low | `lbf_control` at 16 channels, 50,427 cells | passed, all 24 ports known in every cycle | 23 s synthesis, 6 s model build, 7 s per run | 0.6 GB |
-| Power-on self-test (`top_selftest_post_8`'s script and check), with the block's eight control outputs known in every cycle after reset | `lbf_top` at 8 channels, the smallest size the RTL builds, 687,143 cells | passed in 3,109 cycles, status `DONE` and `PASS`, signature `28515b23` (the model's 8-channel signature), no packet | 343 s synthesis, 46 s model build, 714 s run | 6.3 GB |
+| Control block, 8 cycles of reset with every input idle, then every output port known in each of 1,000 cycles, with `post_en_i` high and low | `lbf_control` at 16 channels, 50,427 cells | passed, all 24 ports known in every cycle | 32 s synthesis, 8 s model build, 10 s and 7 s per run | 0.6 GB |
+| Power-on self-test (`top_selftest_post_8`'s script and check), with the block's eight control outputs known in every cycle after reset | `lbf_top` at 8 channels, the smallest size the RTL builds, 687,143 cells | passed in 3,109 cycles, status `DONE` and `PASS`, signature `28515b23` (the model's 8-channel signature), no packet | 469 s synthesis, 55 s model build, 895 s run | 6.3 GB |
 
 ## Known issues
 
@@ -563,9 +567,9 @@ whose synthesized RTL this revision keeps, in 20 minutes, held to 8 GiB by its o
   hour on that unit. Hold is negative before the clock tree at SRAM macro inputs (-0.58
   ns in `chbuf128`, -0.68 ns in `backend128`, -0.80 ns in `top16`); the layout flow
   repairs hold, and that repair is shown only where a layout run reached it.
-- CI time on two cores: `.ci/run` used 86.8 CPU minutes on `05ae296` (164.5 on
+- CI time on two cores: `.ci/run` used 93.9 CPU minutes on `1dea939` (164.5 on
   `a06d864`, with more layout threads beside it), so on a two-core machine it needs about
-  44 to 87 minutes, within CI's 120-minute limit. It has not been run on two cores.
+  47 to 94 minutes, within CI's 120-minute limit. It has not been run on two cores.
 - Layout. Of the runs of the list, the packer, the framer, the cascade and the channel
   buffer at 16 channels meet the release criteria of `make pnr`. The control block at 16
   channels did not get through global route in three runs, the last in full with the
